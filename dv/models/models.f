@@ -1,0 +1,1 @@
+dv/models/ila_tcam_macro.sv

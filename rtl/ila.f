@@ -1,0 +1,19 @@
++incdir+rtl
+rtl/ila_pkg.sv
+rtl/ila_assert.svh
+rtl/ila_reset_sync.sv
+rtl/ila_delay.sv
+rtl/ila_fifo.sv
+rtl/ila_sram_sp.sv
+rtl/ila_range_encoder.sv
+rtl/ila_key_builder.sv
+rtl/ila_search_arbiter.sv
+rtl/ila_tcam_bank.sv
+rtl/ila_match_resolver.sv
+rtl/ila_action_fetch.sv
+rtl/ila_result_queue.sv
+rtl/ila_cmd_if.sv
+rtl/ila_reg_block.sv
+rtl/ila_rule_expander.sv
+rtl/ila_update_engine.sv
+rtl/ila_top.sv

@@ -1,0 +1,26 @@
+`ifndef ILA_ASSERT_SVH
+`define ILA_ASSERT_SVH
+
+// concurrent checks, compiled out for synthesis
+`ifndef SYNTHESIS
+`define ILA_ASSERT(name, prop, clk, rst_n) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+    else $error("%m: %s", `"name`");
+
+`define ILA_ASSERT_KNOWN(name, sig, clk, rst_n) \
+  `ILA_ASSERT(name, !$isunknown(sig), clk, rst_n)
+
+`define ILA_COVER(name, prop, clk, rst_n) \
+  name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+
+// handshake payload held until the transfer
+`define ILA_ASSERT_STABLE(name, valid, ready, data, clk, rst_n) \
+  `ILA_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(data), clk, rst_n)
+`else
+`define ILA_ASSERT(name, prop, clk, rst_n)
+`define ILA_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define ILA_COVER(name, prop, clk, rst_n)
+`define ILA_ASSERT_STABLE(name, valid, ready, data, clk, rst_n)
+`endif
+
+`endif
