@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/ila_pkg.sv
-rtl/ila_assert.svh
 rtl/ila_reset_sync.sv
 rtl/ila_delay.sv
 rtl/ila_fifo.sv
