@@ -20,11 +20,13 @@ MUTANT_UNITS :=
 all: lint test elab
 
 # each test folder adds its tests to TESTS and a rule named test-<name>
-include $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
+include $(wildcard dv/model/test.mk) $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
 test: $(addprefix test-,$(TESTS))
 	@echo "$(words $(TESTS)) passed, 0 failed"
 
+FORMAL_JOBS :=
+include $(sort $(wildcard formal/*/formal.mk))
 include $(wildcard flow/*.mk)
 
 clean:

@@ -1,0 +1,115 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had no
+part in it and worked only from the requirements and the plan. Each finding
+below was shown with a concrete failing case, and the plan was fixed before
+the RTL was written. A second reading of the plan later added D1 to D3. The
+last column names the test or run that covers the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Prefix and DIRPE run as the CGFE recursion with reflection off. Prefix
+       [1, 65534] then emits a reflected extension over a binary key, so 65535
+       matches and 32768 misses, and DIRPE at chunk 2 on the 4-bit range
+       [2, 9] gives two strings where DIRPE gives three.
+     - serious
+     - Unreflected modes run DIRPE's own split, with no reflected extension
+       and no partial encoding. The specification gives both case tables.
+     - ``make test-rule_expander`` (exhaustive 8-bit ranges in all seven
+       modes, [1, 65534] in every mode), ``make test-top_match``,
+       ``make formal-expander``
+   * - R2
+     - The next rule's counting pass overwrites the only string buffer while
+       the current rule is still emitting, so the current rule is committed
+       with the next rule's strings. A profile write accepted while a command
+       for that profile is counted mixes old modes with a new layout.
+     - serious
+     - Two buffer banks per field. A command takes a profile snapshot at its
+       header and is in progress until its completion, which refuses profile
+       writes for it. A header and a profile write in the same cycle resolve
+       in favour of the command. Table checks run when the engine starts the
+       command.
+     - ``make test-rule_expander`` (back-to-back rules under backpressure),
+       ``make test-top_back_to_back``, ``make test-top_profile``,
+       ``make test-reg_block``
+   * - R3
+     - With a lookup offered every cycle, an arbiter placed after key
+       placement never finds an empty slot, so an insert never commits, or an
+       accepted lookup is dropped.
+     - serious
+     - The arbiter owns the lookup ready and reserves the write slot at
+       acceptance, one in sixteen cycles at most.
+     - ``make test-search_arbiter``, ``make test-top_churn``
+   * - R4
+     - Uniform random deletes over 8,192 rule numbers almost all miss, so the
+       churn table fills up and both churn targets are met by refusals.
+     - serious
+     - The churn workload deletes a present rule and inserts an absent
+       number, steered by occupancy around 6,144 entries. Only OK completions
+       count toward the command rate.
+     - ``make test-top_churn``
+   * - R5
+     - A clear shares a slot with lookup L and the next write reuses the
+       entry. If the macro compared in its second cycle, L would see the new
+       pattern at a still-committed entry.
+     - moderate
+     - The macro compares against the array as it stands in the cycle the key
+       is presented, and the macro model checks this.
+     - ``make test-tcam_bank``, ``make test-top_write_after_search``
+   * - R6
+     - One-entry move steps cost one write per block crossed per free entry,
+       about 530 moves for an arbitrary-by-arbitrary insert, and the command
+       rate falls below one million a second.
+     - serious
+     - Each block of a chain moves once by its full displacement, with
+       min(d, m) writes and one commit change.
+     - ``make test-update_engine``, ``make test-top_churn``
+   * - R7
+     - The 16-entry ordering proof at full key and action widths and 16-cycle
+       write spacing does not finish.
+     - moderate
+     - A reduced configuration (``ILA_SMALL_TABLE``) narrows the key and the
+       action and shortens the write spacing for the proofs.
+     - Not run yet, see the known issues in the README
+   * - R8
+     - Neighbour and free-entry searches cross region edges, so a rule of
+       profile 0 is placed in a bank of profile 1 and hit by its lookups.
+     - serious
+     - Every search is clamped to the command's region, and no chain crosses
+       a region edge.
+     - ``make test-update_engine`` (adjacent regions, chains to a region
+       edge), ``make test-top_profiles``
+   * - D1
+     - After a 20-cycle stall of the result port, 32 lookups stay
+       outstanding, and every later lookup takes about 32 cycles although the
+       port is ready again.
+     - serious
+     - At most 13 lookups are outstanding, one more than the 12-cycle
+       pipeline, so the backlog drains as soon as the port is ready.
+     - ``make test-search_arbiter``, ``make test-top_stall_latency``
+   * - D2
+     - A disabled profile's stale region covers another profile's live rules,
+       which blocks a legal region change and lets a lookup naming the
+       disabled profile hit the other profile's rule.
+     - moderate
+     - A disabled profile owns no bank. Its settings can be written freely,
+       and its lookups search nothing and miss.
+     - ``make test-reg_block``, ``make test-key_builder``,
+       ``make test-top_profile``
+   * - D3
+     - A profile write applied just after the last delete changes the key of
+       a lookup that still sees the deleted rule, so the lookup returns the
+       rule's action under a key that matches neither before nor after.
+     - moderate
+     - A profile write takes effect only after every commit change that
+       entered before it has reached the match resolver.
+     - ``make test-reg_block``, ``make test-top_profile_after_delete``
