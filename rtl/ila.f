@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/ila_pkg.sv
+rtl/ila_rule_expander_pkg.sv
+rtl/ila_update_engine_pkg.sv
 rtl/ila_reset_sync.sv
 rtl/ila_delay.sv
 rtl/ila_fifo.sv
@@ -13,6 +15,10 @@ rtl/ila_action_fetch.sv
 rtl/ila_result_queue.sv
 rtl/ila_cmd_if.sv
 rtl/ila_reg_block.sv
+rtl/ila_rule_expander_gen.sv
+rtl/ila_rule_expander_buffer.sv
+rtl/ila_rule_expander_emit.sv
 rtl/ila_rule_expander.sv
+rtl/ila_update_engine_map.sv
 rtl/ila_update_engine.sv
 rtl/ila_top.sv

@@ -82,7 +82,8 @@ module ila_top
   logic [ENTRY_W-1:0] resolved_entry;
 
   logic action_write_valid;
-  entry_write_t action_write;
+  logic [ENTRY_W-1:0] action_write_entry;
+  logic [ACTION_W-1:0] action_write_data;
 
   logic fetched_valid;
   result_t fetched_result;
@@ -212,15 +213,15 @@ module ila_top
   );
 
   ila_delay #(
-    .Width($bits(entry_write_t)),
+    .Width(ENTRY_W + ACTION_W),
     .Depth(ACTION_STAGES)
   ) u_action_delay (
     .clk_i  (clk_i),
     .rst_ni (rst_n),
     .valid_i(bank_write_valid),
-    .data_i (bank_write),
+    .data_i ({bank_write.index, bank_write.action}),
     .valid_o(action_write_valid),
-    .data_o (action_write)
+    .data_o ({action_write_entry, action_write_data})
   );
 
   ila_action_fetch u_action_fetch (
@@ -231,8 +232,8 @@ module ila_top
     .lookup_hit_i  (resolved_hit),
     .lookup_entry_i(resolved_entry),
     .write_valid_i (action_write_valid),
-    .write_entry_i (action_write.index),
-    .write_action_i(action_write.action),
+    .write_entry_i (action_write_entry),
+    .write_action_i(action_write_data),
     .result_valid_o(fetched_valid),
     .result_o      (fetched_result)
   );
