@@ -1,0 +1,6 @@
+TESTS += range_encoder
+
+test-range_encoder:
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_range_encoder --Mdir $(BUILD)/range_encoder -o sim rtl/ila_pkg.sv rtl/ila_range_encoder.sv dv/unit/range_encoder/tb_range_ref_pkg.sv dv/unit/range_encoder/tb_range_encoder.sv
+	$(BUILD)/range_encoder/sim +verilator+seed+1 +verilator+rand+reset+2
