@@ -241,7 +241,7 @@ package ila_pkg;
 
   // reflected modes run the CGFE recursion, the others the DIRPE split
   function automatic logic mode_reflected(mode_e mode);
-    return mode inside {MODE_SRGE, MODE_CGFE1, MODE_CGFE2, MODE_CGFE4};
+    return (mode == MODE_SRGE) || (mode == MODE_CGFE1) || (mode == MODE_CGFE2) || (mode == MODE_CGFE4);
   endfunction
 
   // encoded words that a mode uses at a 16-bit field

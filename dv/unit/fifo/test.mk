@@ -1,0 +1,4 @@
+TESTS += fifo
+test-fifo:
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_fifo --Mdir $(BUILD)/fifo -o sim rtl/ila_fifo.sv dv/unit/fifo/tb_fifo.sv
+	$(BUILD)/fifo/sim +verilator+seed+3 +verilator+rand+reset+2

@@ -1,0 +1,133 @@
+`include "ila_assert.svh"
+
+module ila_sram_sp #(
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 1024
+) (
+    input  logic                     clk_i,
+    input  logic                     req_i,
+    input  logic                     we_i,
+    input  logic [$clog2(Depth)-1:0] addr_i,
+    input  logic [        Width-1:0] wdata_i,
+    output logic [        Width-1:0] rdata_o
+);
+
+`ifdef SYNTHESIS
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned MacroDepth = 2048;
+  localparam int unsigned MacroWidth = 39;
+  localparam int unsigned MacroAddrW = 11;
+  localparam int unsigned MaxFlopBits = 4096;
+
+  if (Width * Depth > MaxFlopBits) begin : g_macro
+    // tiled from fakeram7_2048x39, rows by the upper address bits
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedW = Columns * MacroWidth;
+
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] row_q;
+    logic read_q;
+    logic [PaddedW-1:0] wdata_padded;
+    logic [Rows-1:0][PaddedW-1:0] row_rdata;
+    logic [PaddedW-1:0] read_word;
+    logic [Width-1:0] hold_q;
+
+    if (Rows > 1) begin : g_rows
+      assign row = addr_i[AddrW-1:MacroAddrW];
+      assign macro_addr = addr_i[MacroAddrW-1:0];
+    end else begin : g_single_row
+      assign row = '0;
+      assign macro_addr = MacroAddrW'(addr_i);
+    end
+
+    assign wdata_padded = PaddedW'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && (row == RowW'(r))),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    // The macro output is undefined after a write, so the last read word is kept in hold_q.
+    always_ff @(posedge clk_i) begin
+      read_q <= req_i && !we_i;
+      if (req_i && !we_i) begin
+        row_q <= row;
+      end
+      if (read_q) begin
+        hold_q <= rdata_o;
+      end
+    end
+
+    assign read_word = row_rdata[row_q];
+    assign rdata_o   = read_q ? read_word[Width-1:0] : hold_q;
+  end else begin : g_flops
+    logic [Width-1:0] words_q [Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          words_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= words_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+`else
+  logic [Width-1:0] words_q [Depth];
+  logic [Width-1:0] rdata_q;
+
+  // a plain always block, because the simulation fill below also writes the array
+  always @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        words_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_q <= words_q[addr_i];
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+`endif
+
+`ifndef SYNTHESIS
+  // random power-up contents
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
+    logic [31:0] chunk;
+    for (int unsigned index = 0; index < Width; index++) begin
+      if (index % 32 == 0) chunk = $urandom();
+      word[index] = chunk[index%32];
+    end
+    return word;
+  endfunction
+
+  initial begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      words_q[index] = random_word();
+    end
+  end
+`endif
+
+  // the RAM has no reset, so these checks run from the first edge
+  `ILA_ASSERT_KNOWN(a_req_known, req_i, clk_i, 1'b1)
+  `ILA_ASSERT(a_access_known, !req_i || !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  `ILA_ASSERT(a_wdata_known, !(req_i && we_i) || !$isunknown(wdata_i), clk_i, 1'b1)
+  `ILA_ASSERT(a_addr_range, !req_i || (32'(addr_i) < Depth), clk_i, 1'b1)
+
+endmodule
