@@ -521,7 +521,7 @@ Command formats
    * - 32 *f* + 63 : 32 *f* + 48
      - upper bound of range field *f*
 
-An insert has seven beats: the header, the action in bits 63 to 0 of the
+A delete ignores the range fields of its header. An insert has seven beats: the header, the action in bits 63 to 0 of the
 second beat, and five pattern beats. Pattern beat *i* (the beat 2 + *i*, *i* = 0
 to 4) carries the value of key words 4 *i* to 4 *i* + 3 in bits 63 to 0 and
 their care mask in bits 127 to 64, the lowest-numbered word in the lowest bits.
@@ -530,7 +530,8 @@ A delete is the header alone. Unused bits are ignored.
 A command with a known opcode and the wrong number of beats, or with an
 unknown opcode, is consumed up to and including its last beat and refused with
 FORMAT. An insert whose seventh beat is not last continues until
-``cmd_tlast_i``.
+``cmd_tlast_i``. The completion of a refused command carries the profile and
+rule number fields of its header as received.
 
 Completion format
 ~~~~~~~~~~~~~~~~~
@@ -649,24 +650,35 @@ the least number above *n*. The gap runs from the entry after the block of
 *prev* (or the first entry of the region) to the entry before the block of
 *next* (or the last entry of the region), and holds *G* entries.
 
-When *G* ≥ *C*, the rule is placed at the gap's first entry plus
-⌊(*G* - *C*)/2⌋. Otherwise a shortfall of *S* = *C* - *G* entries is made up by
-moving blocks away from the gap:
+When *G* ≥ *C*, the rule is placed as close to its own rule number as the
+gap allows: its first entry is *n* - ⌊*C*/2⌋, raised to the gap's first entry
+or lowered to the gap's last entry minus *C* - 1 where that value would not
+fit. Because rule numbers and entry indices share one range, this keeps every
+rule near its natural position and spreads the free entries over the region.
 
-1. Let *F* be the free entries of the region above the gap. The blocks above
-   the gap supply *S*\ :sub:`up` = min(*S*, *F*) entries, and the blocks below
-   it supply *S*\ :sub:`down` = *S* - *S*\ :sub:`up`.
-2. Above the gap, the block of *next* moves up by *d*\ :sub:`1` =
-   *S*\ :sub:`up`, and each following block moves up by
-   *d*\ :sub:`i+1` = max(0, *d*\ :sub:`i` - *f*\ :sub:`i`), where *f*\ :sub:`i`
-   is the number of free entries between block *i* and block *i* + 1. Blocks
-   with a displacement of zero stay.
-3. Below the gap, the block of *prev* moves down by *S*\ :sub:`down`, and the
-   blocks before it follow by the same rule.
-4. The blocks above the gap move first, the farthest first, and then the blocks
-   below the gap, the farthest first. The new rule is then written at the
-   gap's first entry minus *S*\ :sub:`down`, and fills the enlarged gap
-   exactly.
+Otherwise a shortfall of *S* = *C* - *G* entries is made up by moving blocks
+away from the gap. Let *F*\ :sub:`up` and *F*\ :sub:`down` be the free entries
+of the region above and below the gap. Two splits of the shortfall are
+considered:
+
+* the upward split, in which the blocks above the gap supply
+  *S*\ :sub:`up` = min(*S*, *F*\ :sub:`up`) entries and the blocks below it the
+  remaining *S*\ :sub:`down` = *S* - *S*\ :sub:`up`,
+* the downward split, in which the blocks below the gap supply all *S*
+  entries, considered only when *F*\ :sub:`down` ≥ *S*.
+
+For a split, the block of *next* moves up by *d*\ :sub:`1` = *S*\ :sub:`up`,
+and each following block above the gap moves up by
+*d*\ :sub:`i+1` = max(0, *d*\ :sub:`i` - *f*\ :sub:`i`), where *f*\ :sub:`i` is
+the number of free entries between block *i* and block *i* + 1 (or the region
+end). Blocks with a displacement of zero stay. Below the gap, the block of
+*prev* moves down by *S*\ :sub:`down`, and the blocks before it follow by the
+same rule. The cost of a split is the sum of min(*d*, *m*) over its moved
+blocks. The split with the lower cost is taken, and the upward split on a tie.
+
+The blocks above the gap move first, the farthest first, and then the blocks
+below the gap, the farthest first. The new rule is then written at the gap's
+first entry minus *S*\ :sub:`down`, and fills the enlarged gap exactly.
 
 A block of *m* entries moved by *d* costs min(*d*, *m*) entry writes, which
 are the entry moves of the completion. When *d* ≥ *m* the whole block is
@@ -690,9 +702,13 @@ then makes the copy valid and the vacated entries invalid. A delete is one
 commit change that makes the whole block invalid. A commit change shares its
 cycle with a lookup and takes effect after that lookup.
 
-It follows that every result is the first match of the rule set as it stood
-between two commands, never of a partly inserted or partly deleted rule, and
-that a rule present both before and after a move is found throughout the move.
+It follows that the hit and action of every result are those of the first
+matching rule of the rule set as it stood between two commands, never of a
+partly inserted or partly deleted rule, and that a rule present both before
+and after a move is found throughout the move. The entry index is the lowest
+committed matching entry when the lookup passes the match resolver. While an
+insert's move chain runs, a moved block's copy can be that entry, so the index
+can differ from the one that the rule set before or after the insert gives.
 Each command's commit change enters the pipeline before its completion is
 offered, so:
 
@@ -712,7 +728,9 @@ both ``axil_awvalid_i`` and ``axil_wvalid_i`` are high and no write response is
 waiting, and asserts ``axil_awready_o`` and ``axil_wready_o`` together in that
 cycle. It takes a read when ``axil_arvalid_i`` is high and no read response is
 waiting, and offers the response in the next cycle. Address bits 1 and 0 are
-ignored. ``axil_wstrb_i`` selects the bytes written.
+ignored. ``axil_wstrb_i`` selects the bytes written, and a write with no byte
+selected is still a write to the register, with every check that applies to
+it.
 
 A read of an unmapped address returns zero with SLVERR. A write to an unmapped
 address or a read-only register is ignored and answered with SLVERR. Both set

@@ -1,0 +1,317 @@
+import copy
+
+from . import device as dev
+
+
+def fv_hex(fields):
+    return "".join("%04x" % (fields[word] & 0xFFFF) for word in range(dev.FV_WORDS - 1, -1, -1))
+
+
+def field_vector(words):
+    """Field vector from a sparse mapping of word number to value."""
+    fields = [0] * dev.FV_WORDS
+    for word, value in words.items():
+        fields[word] = value & 0xFFFF
+    return fields
+
+
+def clone(device):
+    twin = copy.copy(device)
+    twin.profiles = [p.copy() for p in device.profiles]
+    twin.rules = {n: copy.copy(rule) for n, rule in device.rules.items()}
+    twin.order = [list(order) for order in device.order]
+    return twin
+
+
+class Tracker:
+    """Result of one lookup as a step function of the version.
+
+    A version may appear several times in a row. All but the last of its
+    results are those a lookup can see while the command's move chain is
+    partly committed, and the last holds from that version on.
+    """
+
+    def __init__(self, device, profile, fields, tag=0):
+        self.profile = profile
+        self.fields = fields
+        self.tag = tag
+        self.steps = []
+        self.streamed_at = None
+        self.rebuild(device)
+
+    def rebuild(self, device):
+        settings = device.profiles[self.profile]
+        self.enabled = settings.enabled
+        self.matching = {}
+        if self.enabled:
+            self.key = settings.key(self.fields)
+            for number in device.order[self.profile]:
+                indices = device.rules[number].matching(self.key)
+                if indices:
+                    self.matching[number] = indices
+
+    def result(self, device, number=None):
+        if not self.enabled or not self.matching:
+            return dev.result_beat(0, 0, self.tag, 0)
+        if number is None:
+            number = min(self.matching)
+        rule = device.rules[number]
+        return dev.result_beat(1, rule.first_hit(self.matching[number]), self.tag, rule.action)
+
+    def update(self, device, outcome):
+        """Apply one command, returning the results seen while its moves are partly done."""
+        before = self.steps[-1][1]
+        if not self.enabled:
+            return [before] if outcome.moved else []
+        first = min(self.matching) if self.matching else None
+        inserted = outcome.inserted
+        if inserted is not None and inserted.profile == self.profile:
+            indices = inserted.matching(self.key)
+            if indices:
+                self.matching[inserted.number] = indices
+        deleted = outcome.deleted
+        if deleted is not None and deleted.profile == self.profile:
+            self.matching.pop(deleted.number, None)
+        if not outcome.moved:
+            return []
+        middle = [before]
+        if first is not None and first in outcome.moved and first in device.rules:
+            moved = self.result(device, first)
+            if moved != before:
+                middle.append(moved)
+        return middle
+
+    def record(self, version, result, middle=()):
+        for partial in middle:
+            self.steps.append((version, partial))
+        if middle or not self.steps or result != self.steps[-1][1]:
+            self.steps.append((version, result))
+
+    def restate(self, version, result):
+        """Settings changed without a command."""
+        last_version, last = self.steps[-1]
+        if result == last:
+            return
+        if self.streamed_at is not None and self.streamed_at >= last_version:
+            raise ValueError("key result changed by a register write after it was streamed")
+        if last_version == version:
+            self.steps[-1] = (version, result)
+        else:
+            self.steps.append((version, result))
+
+    def render(self, start=0):
+        steps = [(v, r) for v, r in self.steps if v > start]
+        current = [r for v, r in self.steps if v <= start][-1]
+        steps = [(0, current)] + steps
+        return "%d %s" % (len(steps), " ".join("%d %032x" % step for step in steps))
+
+    def hit_bits(self, start):
+        return {r >> 127 for v, r in self.steps if v > start} | \
+            {[r for v, r in self.steps if v <= start][-1] >> 127}
+
+
+class CaseWriter:
+    def __init__(self, title):
+        self.device = dev.Device()
+        self.lines = ["# " + title]
+        self.version = 0
+        self.keys = []
+        self.hits_known = True
+        self.outcomes = []
+        self._open_window()
+
+    def _open_window(self):
+        self.window_start = self.version
+        self.window_log = []
+        self.window_lookups = []
+        self.window_streams = 0
+        self.snapshot = clone(self.device)
+        self.busy = False
+        self.registers = False
+        self.mixed = False
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    # register port
+
+    def _before_register(self):
+        # records after a sync run concurrently per port, so keep register
+        # accesses apart from traffic unless the case asks for it
+        if self.busy and not self.mixed:
+            self.sync()
+        self.registers = True
+
+    def _before_traffic(self):
+        if self.registers and not self.mixed:
+            self.sync()
+        self.busy = True
+
+    def cfg(self, address, data, strobe=0xF):
+        self._before_register()
+        response = self.device.write(address, data, strobe)
+        self.lines.append("cfg %03x %08x %x %x" % (address, data, strobe, response))
+        self.window_log.append(("cfg", address, data, strobe))
+        if response == dev.RESP_OKAY:
+            self._restate()
+        return response
+
+    def _restate(self):
+        for tracker in self.keys:
+            tracker.rebuild(self.device)
+            tracker.restate(self.version, tracker.result(self.device))
+
+    def rd(self, address):
+        self._before_register()
+        if address & 0xFFC == dev.REG_HITS and not self.hits_known:
+            raise ValueError("hit count is not predictable here")
+        data, response = self.device.read(address)
+        self.lines.append("rd %03x %08x %x" % (address, data, response))
+        return data
+
+    # command port
+
+    def cmd(self, beats):
+        self._before_traffic()
+        outcome = self.device.command(beats)
+        self.version += 1
+        self.outcomes.append(outcome)
+        self.lines.append("cmd %d %s" % (len(beats), " ".join("%032x" % b for b in beats)))
+        self.lines.append("cpl %032x" % outcome.beat)
+        self.window_log.append(("cmd", beats))
+        for tracker in self.window_lookups + self.keys:
+            middle = tracker.update(self.device, outcome)
+            tracker.record(self.version, tracker.result(self.device), middle)
+        return outcome
+
+    def skewed(self, kind, offset, beats, address, data, strobe=0xF):
+        """Command and profile write placed a fixed number of cycles apart."""
+        if self.registers:
+            self.sync()
+        self.lines.append("skew %s %d" % (kind, offset))
+        mixed = self.mixed
+        self.mixed = True
+        if kind == "hdr" and offset < 0:
+            response = self.device.write(address, data, strobe)
+            outcome = self.cmd(beats)
+        else:
+            outcome = self.cmd(beats)
+            profile = (beats[0] >> 4) & 3
+            response = self.device.write(address, data, strobe, (profile,) if kind == "hdr" else ())
+        self.mixed = mixed
+        self.registers = True
+        self.window_log.append(("skew",))
+        self.lines.append("cfg %03x %08x %x %x" % (address, data, strobe, response))
+        if response == dev.RESP_OKAY:
+            self._restate()
+        return outcome, response
+
+    # lookup port
+
+    def lkp(self, profile, tag, fields):
+        self._before_traffic()
+        tracker = self._replayed(profile, fields, tag)
+        self.window_lookups.append(tracker)
+        self.device.lookups += 1
+        self.lines.append("lkp %x %08x %s" % (profile, tag, fv_hex(fields)))
+        self.lines.append(lambda t=tracker, s=self.window_start: "exp " + t.render(s))
+        return tracker
+
+    def _replayed(self, profile, fields, tag):
+        """Tracker whose steps start at the last sync."""
+        if not self.window_log:
+            tracker = Tracker(self.device, profile, fields, tag)
+            tracker.record(self.version, tracker.result(self.device))
+            return tracker
+        twin = clone(self.snapshot)
+        tracker = Tracker(twin, profile, fields, tag)
+        tracker.record(self.window_start, tracker.result(twin))
+        version = self.window_start
+        for event in self.window_log:
+            if event[0] == "cmd":
+                outcome = twin.command(event[1])
+                version += 1
+                middle = tracker.update(twin, outcome)
+                tracker.record(version, tracker.result(twin), middle)
+            elif event[0] == "cfg":
+                if twin.write(*event[1:]) == dev.RESP_OKAY:
+                    tracker.rebuild(twin)
+                    tracker.record(version, tracker.result(twin))
+            else:
+                raise ValueError("lookup record after a skewed pair in one window")
+        return tracker
+
+    def key(self, profile, fields):
+        if self.window_log:
+            self.sync()
+        tracker = Tracker(self.device, profile, fields)
+        tracker.record(0, tracker.result(self.device))
+        number = len(self.keys)
+        self.keys.append(tracker)
+        self.lines.append(lambda t=tracker, n=number:
+                          "key %d %x %s %s" % (n, t.profile, fv_hex(t.fields), t.render(0)))
+        return number
+
+    def stream(self, count):
+        if not self.keys:
+            raise ValueError("stream without pool keys")
+        self._before_traffic()
+        self.lines.append("stream %d" % count)
+        self.device.lookups += count
+        self.window_streams += count
+        for tracker in self.keys:
+            tracker.streamed_at = self.version
+
+    # ordering
+
+    def sync(self):
+        self._settle()
+        self.lines.append("sync")
+        self._open_window()
+
+    def _settle(self):
+        for tracker in self.window_lookups:
+            bits = tracker.hit_bits(self.window_start)
+            if len(bits) == 1:
+                self.device.hits += bits.pop()
+            else:
+                self.hits_known = False
+        if self.window_streams:
+            bits = set()
+            for tracker in self.keys:
+                bits |= tracker.hit_bits(self.window_start)
+                tracker.streamed_at = self.version
+            if len(bits) == 1:
+                self.device.hits += bits.pop() * self.window_streams
+            else:
+                self.hits_known = False
+
+    def idle(self, cycles):
+        self.lines.append("idle %d" % cycles)
+
+    def stall(self, cycles):
+        self.lines.append("stall %d" % cycles)
+
+    def reset(self, cycles):
+        """Reset in mid traffic; the reset state is a version of its own."""
+        self.lines.append("reset %d" % cycles)
+        self.device.reset()
+        self.version += 1
+        self.hits_known = True
+        for tracker in self.keys:
+            tracker.rebuild(self.device)
+            tracker.record(self.version, tracker.result(self.device))
+        self._open_window()
+        self.mixed = True
+
+    def measure(self, name):
+        if self.busy or self.registers or self.window_log:
+            self.sync()
+        self.lines.append("measure %s" % name)
+
+    def text(self):
+        if self.busy or self.window_log or self.registers:
+            self.sync()
+        out = [line() if callable(line) else line for line in self.lines]
+        out.append("end")
+        return "\n".join(out) + "\n"

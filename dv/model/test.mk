@@ -1,0 +1,5 @@
+TESTS += model
+
+.PHONY: test-model
+test-model:
+	$(PYTHON) -m unittest discover -s dv/model
