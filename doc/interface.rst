@@ -613,8 +613,8 @@ are not checked. A refused command changes nothing in the table.
 Profile snapshot and intake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A command is in progress for its profile from the transfer of its header beat
-until the transfer of its completion. It uses the profile's settings as they
+A command is in progress for its profile from the cycle of the transfer of its
+header beat up to and including the cycle of the transfer of its completion. It uses the profile's settings as they
 are in the cycle of its header transfer (enable, region, budget, range fields
 and key word selects) for its whole life. PROFILE and RULE are judged on these
 settings.
@@ -724,10 +724,12 @@ Registers
 ---------
 
 The register port is AXI4-Lite with 32-bit data. The block takes a write when
-both ``axil_awvalid_i`` and ``axil_wvalid_i`` are high and no write response is
-waiting, and asserts ``axil_awready_o`` and ``axil_wready_o`` together in that
-cycle. It takes a read when ``axil_arvalid_i`` is high and no read response is
-waiting, and offers the response in the next cycle. Address bits 1 and 0 are
+both ``axil_awvalid_i`` and ``axil_wvalid_i`` are high and no earlier write is
+waiting or has its response offered, and asserts ``axil_awready_o`` and
+``axil_wready_o`` together in that cycle. It takes a read when
+``axil_arvalid_i`` is high and no read response is offered, and offers the
+response in the next cycle. A request is therefore not taken in the cycle in
+which the previous response of its channel is transferred. Address bits 1 and 0 are
 ignored. ``axil_wstrb_i`` selects the bytes written, and a write with no byte
 selected is still a write to the register, with every check that applies to
 it.
@@ -773,7 +775,8 @@ Register map
      - W1C
      - 0
      - [0] PROFILE, a profile write was refused; [1] ADDRESS, an access to an
-       unmapped address or a write to a read-only register
+       unmapped address or a write to a read-only register. An error in the
+       cycle of a clear of its bit leaves the bit set.
    * - 0x010
      - ``WORST0``
      - RO
@@ -856,7 +859,10 @@ settings and the write is refused.
 
 A profile write takes effect only once every commit change that entered the
 lookup pipeline before it has reached the match resolver, and the checks above
-are made in the cycle in which it takes effect. The write response follows. A
+are made in the cycle in which it takes effect. A write taken in cycle *t*
+takes effect in the first cycle after *t* that is more than eight cycles after
+the acceptance of the last commit change, and at the earliest in cycle *t* + 1.
+Its response is offered in the cycle after it takes effect. A
 lookup accepted before the write takes effect can therefore not be keyed by
 the new settings while it still sees a rule that a finished command deleted.
 ``STATUS`` bit 4 is high while a write waits.

@@ -232,7 +232,7 @@ package ila_pkg;
 
   // chunk size of a mode
   function automatic chunk_e mode_chunk(mode_e mode);
-    unique case (mode)
+    case (mode)
       MODE_DIRPE2, MODE_CGFE2: return CHUNK_2;
       MODE_DIRPE4, MODE_CGFE4: return CHUNK_4;
       default: return CHUNK_1;
@@ -246,7 +246,7 @@ package ila_pkg;
 
   // encoded words that a mode uses at a 16-bit field
   function automatic logic [2:0] mode_words(mode_e mode);
-    unique case (mode_chunk(mode))
+    case (mode_chunk(mode))
       CHUNK_2: return 3'd2;
       CHUNK_4: return 3'd4;
       default: return 3'd1;

@@ -1,0 +1,166 @@
+Illescas-ACL design
+===================
+
+This document describes how the block is built. What is seen at its ports and
+registers is specified in the interface specification, which this document
+does not repeat.
+
+Lookup path
+-----------
+
+Every lookup travels a fixed pipeline that never stalls. Backpressure is taken
+only at the entry, where the search arbiter owns the lookup ready, so no stall
+signal fans out across the wide stages. The table below counts cycles from the
+acceptance cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 0
+     - ``ila_search_arbiter``
+     - Lookup, entry write or commit change accepted into one slot and
+       registered
+   * - 1
+     - ``ila_key_builder``
+     - Profile settings sampled once, three range source words selected
+   * - 2
+     - ``ila_key_builder``
+     - Three ``ila_range_encoder`` instances encode the values
+   * - 3
+     - ``ila_key_builder``
+     - 20 key words placed, bank enables of the profile's region formed
+   * - 4
+     - ``ila_tcam_bank``
+     - Key presented to the banks of the region, a slot's entry write
+       presented to its bank, a slot's commit change enters the resolver
+   * - 5
+     - ``ila_match_resolver``
+     - Commit change range ends decoded into group codes
+   * - 6
+     - ``ila_match_resolver``
+     - Hit vectors return, are gated by the commit vector and reduced within
+       groups of 32; the slot's commit change updates the commit vector
+   * - 7 to 9
+     - ``ila_match_resolver``
+     - Priority reduction across groups and banks
+   * - 10
+     - ``ila_action_fetch``
+     - Action SRAM read, or a slot's action write
+   * - 11
+     - ``ila_action_fetch``
+     - Result formed and registered
+   * - 12
+     - ``ila_result_queue``
+     - Result offered on the result port, through a bypass when the queue is
+       empty
+
+A commit change uses no RAM port, so it shares a slot with a lookup and takes
+effect after that lookup: the lookup is gated with the commit vector before the
+update at the end of cycle 6. An entry write uses the bank's write port in
+cycle 4 and the one-port action SRAM in cycle 10, so it takes a slot of its
+own. The entry write and the commit change travel from the arbiter to the banks
+and to the action fetch in ``ila_delay`` lines beside the key builder.
+
+The arbiter counts lookups between acceptance and the result transfer and
+accepts a new one only while fewer than 13 were outstanding at the end of the
+previous cycle. The count is registered, so the lookup ready has no path from
+the result ready. Thirteen is one more than the pipeline depth, which keeps
+full rate with a ready result port and drains the backlog of a stall at once.
+The result queue therefore needs no more than 16 entries.
+
+Write slots are spaced at least 16 cycles apart. A waiting write takes the
+slot whether or not a lookup is offered, so writes progress under a full lookup
+load.
+
+Key construction
+----------------
+
+The key builder samples the lookup's profile in its first stage and carries
+the placement selects and bank enables with the lookup, so one lookup is never
+built from two settings. The range encoder is one combinational datapath for
+all modes. It forms a reflection mask from the low bit of each chunk's upper
+neighbour, applies it, and writes each chunk as a fence code at chunk 1, 2 or
+4.
+
+Rule expander
+-------------
+
+The rule expander takes one parsed command at a time with the profile snapshot
+that the command interface took at its header. For an insert it runs a
+counting pass per enabled range field, in which a stack machine of depth
+W/c runs the reflected case table (SRGE and CGFE) or the unreflected split
+(prefix and DIRPE) and writes one string per cycle as one interval per chunk.
+The strings go to one of two buffer banks, so the next rule is counted while
+the current rule's entries are emitted from the other bank. The entry count is
+the product of the field counts, and the budget check uses it before anything
+reaches the update engine. The emitting pass walks the cross product, expands
+each interval to its fence bits and overlays them on the key words that the
+profile places them in.
+
+Update engine
+-------------
+
+The update engine keeps the rule present map and the entry occupied map in
+flops with a summary level, so neighbour and free-entry searches are priority
+encoders over a summary and one word, clamped to the command's region. The
+rule table (base and count per rule) and the entry mirror (pattern, action and
+rule per entry) are one-port SRAMs that are trusted only where the maps mark
+them valid. The mirror exists because the TCAM macros have no read port, so a
+moved entry is rewritten from its copy.
+
+An insert that fits its gap is placed near its own rule number, which keeps
+blocks near their natural positions and the free entries spread over the
+region. Otherwise the engine walks the blocks on both sides of the gap, costs
+the upward and the downward split of the shortfall, and moves each block of
+the cheaper chain once by its full displacement, farthest first, with one
+commit change per block. The rule's entries are then written through the write
+slots and committed together.
+
+Commands and registers
+----------------------
+
+The command interface parses the command stream, takes the profile snapshot at
+each header, sets the statuses that need no table state, and keeps a count of
+commands in progress per profile. The register block applies a profile write
+only when no commit change is between the arbiter and the resolver, and checks
+it in the cycle it takes effect. A header for the same profile in that cycle
+wins, because the command interface reports it as in progress combinationally.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Implementation
+   * - TCAM
+     - 8 x 1,024 x 320 ternary
+     - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a black box in synthesis
+   * - Action table
+     - 8,192 x 64
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+   * - Entry mirror
+     - 8,192 x 717
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+   * - Rule table
+     - 8,192 x 27
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+   * - Commit vector
+     - 8,192 bits
+     - Flops in the match resolver
+   * - Result queue
+     - 16 x 128
+     - Flops through ``ila_fifo``
+
+Reset
+-----
+
+``ila_reset_sync`` asserts the internal reset at once and releases it two
+clock edges after ``rst_ni`` rises. Every control flop, map, counter, queue and
+the commit vector is reset. The TCAM arrays and SRAMs keep their contents, but
+nothing reads them until the maps mark them valid again.
