@@ -1,0 +1,1020 @@
+module tb_update_engine;
+
+  import ila_pkg::*;
+  import ila_update_engine_pkg::*;
+
+  localparam int unsigned TOTAL_CYCLES = 40_000_000;
+  localparam int unsigned STALL_CYCLES = 400_000;
+  localparam int unsigned FUNC_SEED = 7;
+  localparam int unsigned CHURN_FILL = 6144;
+  localparam int unsigned CYCLE_TARGET = 450;
+  localparam int FREE = -1;
+
+  typedef struct {
+    entry_range_t set;
+    entry_range_t clr;
+    int           writes;
+    bit           last;
+    int           serial;
+  } exp_commit_t;
+
+  typedef struct {
+    int index;
+    int serial;
+    int part;
+  } exp_write_t;
+
+  typedef struct {
+    int serial;
+    int count;
+    bit refused;
+  } rule_feed_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  logic hdr_valid = 1'b0;
+  logic hdr_ready;
+  rule_hdr_t hdr = '0;
+  logic entry_valid = 1'b0;
+  logic entry_ready;
+  tern_t entry = '0;
+  logic entry_last = 1'b0;
+  logic entry_discard;
+  logic write_valid;
+  logic write_ready = 1'b0;
+  entry_write_t write_data;
+  logic commit_valid;
+  logic commit_ready = 1'b0;
+  commit_t commit_data;
+  logic cpl_valid;
+  logic cpl_ready = 1'b0;
+  cpl_t cpl_data;
+  logic [NUM_BANKS-1:0] bank_has_rule;
+  logic [ENTRY_W:0] occupied;
+
+  always #1 clk_i = ~clk_i;
+
+  ila_update_engine u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hdr_valid_i    (hdr_valid),
+      .hdr_ready_o    (hdr_ready),
+      .hdr_i          (hdr),
+      .entry_valid_i  (entry_valid),
+      .entry_ready_o  (entry_ready),
+      .entry_i        (entry),
+      .entry_last_i   (entry_last),
+      .entry_discard_o(entry_discard),
+      .write_valid_o  (write_valid),
+      .write_ready_i  (write_ready),
+      .write_o        (write_data),
+      .commit_valid_o (commit_valid),
+      .commit_ready_i (commit_ready),
+      .commit_o       (commit_data),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_o          (cpl_data),
+      .bank_has_rule_o(bank_has_rule),
+      .occupied_o     (occupied)
+  );
+
+  // patterns and actions, unique per rule instance
+  function automatic logic [63:0] mix(input logic [63:0] seed);
+    logic [63:0] x;
+    x = seed + 64'h9E37_79B9_7F4A_7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic tern_t gen_pattern(input int serial, input int part);
+    tern_t pattern;
+    for (int word = 0; word < KEY_W / 64; word++) begin
+      pattern.value[word*64+:64] = mix({16'(word), 16'(part), 32'(serial)});
+      pattern.care[word*64+:64]  = mix({16'(word + 8), 16'(part), 32'(serial)});
+    end
+    pattern.value[31:0]  = 32'(serial);
+    pattern.value[47:32] = 16'(part);
+    return pattern;
+  endfunction
+
+  function automatic logic [ACTION_W-1:0] gen_action(input int serial);
+    return mix({32'hAC71_0000, 32'(serial)});
+  endfunction
+
+  // reference layout
+  bit ref_present[NUM_ENTRIES];
+  int ref_base[NUM_ENTRIES];
+  int ref_count[NUM_ENTRIES];
+  int ref_serial[NUM_ENTRIES];
+  int ref_first_bank[NUM_ENTRIES];
+  int ref_last_bank[NUM_ENTRIES];
+  int cell_serial[NUM_ENTRIES];
+  int cell_part[NUM_ENTRIES];
+  int serial_rule[int];
+  int serial_count[int];
+  bit serial_committed[int];
+  int next_serial = 1;
+
+  exp_commit_t exp_commits[$];
+  exp_write_t exp_writes[$];
+  cpl_t exp_cpls[$];
+  rule_feed_t feed[$];
+
+  // shadow of the TCAM as the arbiter would apply it
+  bit shadow_valid[NUM_ENTRIES];
+  tern_t shadow_pattern[NUM_ENTRIES];
+  logic [ACTION_W-1:0] shadow_action[NUM_ENTRIES];
+  entry_write_t seen_writes[$];
+
+  // run statistics
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  int commands_done = 0;
+  int write_count = 0;
+  int checks_done = 0;
+  int chains_up = 0;
+  int chains_down = 0;
+  int longest_chain = 0;
+  int edge_chains = 0;
+  int full_count = 0;
+  int exists_count = 0;
+  int missing_count = 0;
+  bit perf_mode = 1'b0;
+  int stat_inserts = 0;
+  int stat_deletes = 0;
+  longint stat_moves = 0;
+  longint stat_new = 0;
+
+  string last_command = "none";
+  bit trace = 1'b0;
+  bit rate_check = 1'b0;
+  int churn_commands = 1000;
+
+  function automatic void fail(input string text);
+    $display("FAIL update_engine cycle %0d, last command %s: %s", cycle, last_command, text);
+    $fatal(1, text);
+  endfunction
+
+  function automatic int region_free(input int first_bank, input int last_bank, input int from,
+                                     input int upto);
+    int total = 0;
+    for (int index = from; index <= upto; index++) begin
+      if (index >= first_bank * BANK_ENTRIES && index < (last_bank + 1) * BANK_ENTRIES
+          && cell_serial[index] == FREE) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic int find_rule(input int from, input int step, input int lo, input int hi);
+    for (int rule = from; rule >= lo && rule <= hi; rule += step) begin
+      if (ref_present[rule]) return rule;
+    end
+    return -1;
+  endfunction
+
+  function automatic cpl_t make_cpl(input rule_hdr_t command, input status_e status,
+                                    input int entries, input bit fields, input int moves);
+    cpl_t value;
+    value = '0;
+    value.opcode = command.raw_opcode;
+    value.status = status;
+    value.profile = command.profile;
+    value.rule = command.rule;
+    value.entries = 16'(entries);
+    value.moves = 16'(moves);
+    if (fields) value.field_count = command.field_count;
+    return value;
+  endfunction
+
+  function automatic entry_range_t make_range(input bit valid, input int lo, input int hi);
+    entry_range_t range;
+    range.valid = valid;
+    range.lo = ENTRY_W'(valid ? lo : 0);
+    range.hi = ENTRY_W'(valid ? hi : 0);
+    return range;
+  endfunction
+
+  // one block of a chain, as the specification places its copies
+  function automatic void model_move(input int rule, input int shift, inout int moves);
+    int count = ref_count[rule];
+    int base = ref_base[rule];
+    int distance = (shift < 0) ? -shift : shift;
+    int new_base = base + shift;
+    int src_lo;
+    int writes;
+    int copy_serial[$];
+    int copy_part[$];
+    int copy_dst[$];
+    exp_commit_t change;
+    if (distance >= count) begin
+      for (int part = 0; part < count; part++) begin
+        copy_dst.push_back(new_base + part);
+        copy_serial.push_back(cell_serial[base+part]);
+        copy_part.push_back(cell_part[base+part]);
+      end
+      src_lo = base;
+      writes = count;
+    end else if (shift > 0) begin
+      for (int part = 0; part < distance; part++) begin
+        copy_dst.push_back(base + count + part);
+        copy_serial.push_back(cell_serial[base+part]);
+        copy_part.push_back(cell_part[base+part]);
+      end
+      src_lo = base;
+      writes = distance;
+    end else begin
+      for (int part = count - distance; part < count; part++) begin
+        copy_dst.push_back(base + part - count);
+        copy_serial.push_back(cell_serial[base+part]);
+        copy_part.push_back(cell_part[base+part]);
+      end
+      src_lo = base + count - distance;
+      writes = distance;
+    end
+    for (int index = src_lo; index < src_lo + writes; index++) begin
+      cell_serial[index] = FREE;
+    end
+    foreach (copy_dst[item]) begin
+      if (cell_serial[copy_dst[item]] != FREE) fail("reference copies onto a used entry");
+      cell_serial[copy_dst[item]] = copy_serial[item];
+      cell_part[copy_dst[item]]   = copy_part[item];
+      exp_writes.push_back('{copy_dst[item], copy_serial[item], copy_part[item]});
+    end
+    for (int index = new_base; index < new_base + count; index++) begin
+      if (cell_serial[index] != ref_serial[rule]) fail("reference move broke a block");
+    end
+    change.set = make_range(1'b1, new_base, new_base + count - 1);
+    change.clr = make_range(1'b1, src_lo, src_lo + writes - 1);
+    change.writes = writes;
+    change.last = 1'b0;
+    change.serial = ref_serial[rule];
+    exp_commits.push_back(change);
+    ref_base[rule] = new_base;
+    moves += writes;
+  endfunction
+
+  function automatic void model_insert(input rule_hdr_t command, input int serial);
+    int lo = int'(command.first_bank) * BANK_ENTRIES;
+    int hi = (int'(command.last_bank) + 1) * BANK_ENTRIES - 1;
+    int rule = int'(command.rule);
+    int count = int'(command.entries);
+    int prev;
+    int next;
+    int gap_lo;
+    int gap_hi;
+    int gap;
+    int place;
+    int moves = 0;
+    exp_commit_t change;
+    if (ref_present[rule]) begin
+      exp_cpls.push_back(make_cpl(command, ST_EXISTS, count, 1'b1, 0));
+      feed.push_back('{serial, count, 1'b1});
+      exists_count++;
+      return;
+    end
+    if (count > region_free(command.first_bank, command.last_bank, lo, hi)) begin
+      exp_cpls.push_back(make_cpl(command, ST_FULL, count, 1'b1, 0));
+      feed.push_back('{serial, count, 1'b1});
+      full_count++;
+      return;
+    end
+    prev = find_rule(rule - 1, -1, lo, hi);
+    next = find_rule(rule + 1, 1, lo, hi);
+    gap_lo = (prev >= 0) ? ref_base[prev] + ref_count[prev] : lo;
+    gap_hi = (next >= 0) ? ref_base[next] - 1 : hi;
+    gap = gap_hi - gap_lo + 1;
+    if (gap >= count) begin
+      place = gap_lo + (gap - count) / 2;
+    end else begin
+      int shortfall = count - gap;
+      int above = region_free(command.first_bank, command.last_bank, gap_hi + 1, hi);
+      int take_up = (shortfall < above) ? shortfall : above;
+      int take_down = shortfall - take_up;
+      int chain_rules[$];
+      int chain_shift[$];
+      int shift;
+      int block;
+      // upper chain
+      shift = take_up;
+      block = next;
+      while (shift > 0) begin
+        int above_rule;
+        int room;
+        if (block < 0) fail("reference upper chain ran out of blocks");
+        chain_rules.push_back(block);
+        chain_shift.push_back(shift);
+        above_rule = find_rule(block + 1, 1, lo, hi);
+        room = ((above_rule >= 0) ? ref_base[above_rule] : hi + 1) - (ref_base[block] + ref_count[block]);
+        shift = (shift - room > 0) ? shift - room : 0;
+        if (above_rule < 0 && shift == 0) edge_chains++;
+        block = above_rule;
+      end
+      if (chain_rules.size() > 0) chains_up++;
+      if (chain_rules.size() > longest_chain) longest_chain = chain_rules.size();
+      for (int item = chain_rules.size() - 1; item >= 0; item--) begin
+        model_move(chain_rules[item], chain_shift[item], moves);
+      end
+      // lower chain
+      chain_rules.delete();
+      chain_shift.delete();
+      shift = take_down;
+      block = prev;
+      while (shift > 0) begin
+        int below;
+        int room;
+        if (block < 0) fail("reference lower chain ran out of blocks");
+        chain_rules.push_back(block);
+        chain_shift.push_back(shift);
+        below = find_rule(block - 1, -1, lo, hi);
+        room  = ref_base[block] - ((below >= 0) ? ref_base[below] + ref_count[below] : lo);
+        shift = (shift - room > 0) ? shift - room : 0;
+        if (below < 0 && shift == 0) edge_chains++;
+        block = below;
+      end
+      if (chain_rules.size() > 0) chains_down++;
+      if (chain_rules.size() > longest_chain) longest_chain = chain_rules.size();
+      for (int item = chain_rules.size() - 1; item >= 0; item--) begin
+        model_move(chain_rules[item], -chain_shift[item], moves);
+      end
+      place = gap_lo - take_down;
+    end
+    if (place < lo || place + count - 1 > hi) fail("reference placed a rule outside its region");
+    for (int part = 0; part < count; part++) begin
+      if (cell_serial[place+part] != FREE) fail("reference places onto a used entry");
+      cell_serial[place+part] = serial;
+      cell_part[place+part]   = part;
+      exp_writes.push_back('{place + part, serial, part});
+    end
+    change.set = make_range(1'b1, place, place + count - 1);
+    change.clr = make_range(1'b0, 0, 0);
+    change.writes = count;
+    change.last = 1'b1;
+    change.serial = serial;
+    exp_commits.push_back(change);
+    ref_present[rule] = 1'b1;
+    ref_base[rule] = place;
+    ref_count[rule] = count;
+    ref_serial[rule] = serial;
+    ref_first_bank[rule] = int'(command.first_bank);
+    ref_last_bank[rule] = int'(command.last_bank);
+    serial_rule[serial] = rule;
+    serial_count[serial] = count;
+    exp_cpls.push_back(make_cpl(command, ST_OK, count, 1'b1, moves));
+    feed.push_back('{serial, count, 1'b0});
+    stat_inserts++;
+    stat_moves += moves;
+    stat_new += count;
+  endfunction
+
+  function automatic void model_delete(input rule_hdr_t command);
+    int rule = int'(command.rule);
+    exp_commit_t change;
+    if (!ref_present[rule]) begin
+      exp_cpls.push_back(make_cpl(command, ST_NOT_FOUND, 0, 1'b0, 0));
+      missing_count++;
+      return;
+    end
+    for (int index = ref_base[rule]; index < ref_base[rule] + ref_count[rule]; index++) begin
+      cell_serial[index] = FREE;
+    end
+    change.set = make_range(1'b0, 0, 0);
+    change.clr = make_range(1'b1, ref_base[rule], ref_base[rule] + ref_count[rule] - 1);
+    change.writes = 0;
+    change.last = 1'b1;
+    change.serial = ref_serial[rule];
+    exp_commits.push_back(change);
+    ref_present[rule] = 1'b0;
+    exp_cpls.push_back(make_cpl(command, ST_OK, ref_count[rule], 1'b0, 0));
+    stat_deletes++;
+  endfunction
+
+  // command issue, the reference runs as the header is taken
+  task automatic issue(input opcode_e opcode, input logic [3:0] raw_opcode, input status_e status,
+                       input int profile, input int first_bank, input int last_bank, input int rule,
+                       input int entries);
+    rule_hdr_t command;
+    int serial = 0;
+    command = '0;
+    command.opcode = opcode;
+    command.raw_opcode = raw_opcode;
+    command.status = status;
+    command.profile = PROFILE_W'(profile);
+    command.rule = RULE_W'(rule);
+    command.entries = 16'(entries);
+    command.field_count[0] = 8'($urandom_range(1, 15));
+    command.field_count[1] = 8'($urandom_range(1, 15));
+    command.field_count[2] = 8'd1;
+    command.first_bank = BANK_SEL_W'(first_bank);
+    command.last_bank = BANK_SEL_W'(last_bank);
+    if (opcode == OP_INSERT && status == ST_OK) begin
+      serial = next_serial++;
+      command.action = gen_action(serial);
+    end
+    // drive and sample at the falling edge, the transfer happens at the next rising edge
+    @(negedge clk_i);
+    if (!perf_mode) begin
+      repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    end
+    hdr = command;
+    hdr_valid = 1'b1;
+    while (!hdr_ready) @(negedge clk_i);
+    @(posedge clk_i);
+    hdr_valid <= 1'b0;
+    if (trace)
+      $display(
+          "%0d header opcode %0d status %0d rule %0d entries %0d",
+          cycle,
+          raw_opcode,
+          status,
+          rule,
+          entries
+      );
+    last_command = $sformatf(
+        "opcode %0d status %0d rule %0d entries %0d banks %0d-%0d",
+        raw_opcode,
+        status,
+        rule,
+        entries,
+        first_bank,
+        last_bank
+    );
+    if (status != ST_OK) begin
+      exp_cpls.push_back(make_cpl(command, status, entries, 1'b1, 0));
+    end else if (opcode == OP_INSERT) begin
+      model_insert(command, serial);
+    end else begin
+      model_delete(command);
+    end
+  endtask
+
+  task automatic insert(input int profile, input int first_bank, input int last_bank,
+                        input int rule, input int entries);
+    issue(OP_INSERT, 4'd1, ST_OK, profile, first_bank, last_bank, rule, entries);
+  endtask
+
+  task automatic delete_rule(input int profile, input int first_bank, input int last_bank,
+                             input int rule);
+    issue(OP_DELETE, 4'd2, ST_OK, profile, first_bank, last_bank, rule, 0);
+  endtask
+
+  task automatic drain();
+    while (exp_cpls.size() != 0 || exp_commits.size() != 0 || feed.size() != 0) begin
+      @(posedge clk_i);
+    end
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  // expander, entries of accepted inserts in order
+  int feed_part = 0;
+  always @(posedge clk_i) begin
+    if (entry_valid && entry_ready) begin
+      if (feed.size() == 0) fail("entry taken with no rule pending");
+      if (feed[0].refused) fail("entry of a refused insert taken");
+      feed_part++;
+      if (feed_part == feed[0].count) begin
+        void'(feed.pop_front());
+        feed_part = 0;
+      end
+    end
+    if (entry_discard) begin
+      if (feed.size() == 0 || !feed[0].refused) fail("entry_discard_o without a refused insert");
+      void'(feed.pop_front());
+      feed_part = 0;
+    end
+    if (feed.size() != 0 && (entry_valid && !entry_ready || perf_mode || $urandom_range(
+            0, 3
+        ) != 0)) begin
+      entry_valid <= 1'b1;
+      entry <= gen_pattern(feed[0].serial, feed_part);
+      entry_last <= (feed_part == feed[0].count - 1);
+    end else begin
+      entry_valid <= 1'b0;
+    end
+  end
+
+  // arbiter write slots, commit stalls and the completion port
+  longint last_write = -1000;
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > TOTAL_CYCLES) fail("watchdog, run too long");
+    if (cycle - last_progress > STALL_CYCLES) fail("watchdog, no completion");
+    if (write_valid && write_ready) begin
+      last_write = longint'(cycle);
+    end
+    write_ready <= (longint'(cycle) + 1 - last_write >= WRITE_SPACING)
+                   && (perf_mode || $urandom_range(
+        0, 4
+    ) != 0);
+    commit_ready <= perf_mode || ($urandom_range(0, 3) != 0);
+    cpl_ready <= perf_mode || ($urandom_range(0, 2) != 0);
+  end
+
+  // writes land in the shadow, never on a committed entry
+  always @(posedge clk_i) begin
+    if (rst_ni && write_valid && write_ready) begin
+      int index;
+      index = int'(write_data.index);
+      if (shadow_valid[index]) fail($sformatf("write to committed entry %0d", index));
+      shadow_pattern[index] = write_data.pattern;
+      shadow_action[index]  = write_data.action;
+      seen_writes.push_back(write_data);
+      write_count++;
+    end
+  end
+
+  bit check_pending = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && commit_valid && commit_ready) begin
+      exp_commit_t change;
+      exp_write_t  want;
+      if (trace) $display("%0d commit %p", cycle, commit_data);
+      if (exp_commits.size() == 0) fail("commit change not expected");
+      change = exp_commits.pop_front();
+      if (commit_data.set.valid != change.set.valid || commit_data.clr.valid != change.clr.valid
+          || (change.set.valid && (commit_data.set.lo != change.set.lo
+                                   || commit_data.set.hi != change.set.hi))
+          || (change.clr.valid && (commit_data.clr.lo != change.clr.lo
+                                   || commit_data.clr.hi != change.clr.hi))) begin
+        fail($sformatf(
+             "commit set %0d:%0d-%0d clr %0d:%0d-%0d, expected set %0d:%0d-%0d clr %0d:%0d-%0d",
+             commit_data.set.valid,
+             commit_data.set.lo,
+             commit_data.set.hi,
+             commit_data.clr.valid,
+             commit_data.clr.lo,
+             commit_data.clr.hi,
+             change.set.valid,
+             change.set.lo,
+             change.set.hi,
+             change.clr.valid,
+             change.clr.lo,
+             change.clr.hi
+             ));
+      end
+      if (seen_writes.size() != change.writes) begin
+        fail($sformatf(
+             "%0d writes before a commit change, expected %0d", seen_writes.size(), change.writes));
+      end
+      for (int outer = 1; outer < seen_writes.size(); outer++) begin
+        for (
+            int inner = outer;
+            inner > 0 && seen_writes[inner-1].index > seen_writes[inner].index;
+            inner--
+        ) begin
+          entry_write_t swap;
+          swap = seen_writes[inner];
+          seen_writes[inner] = seen_writes[inner-1];
+          seen_writes[inner-1] = swap;
+        end
+      end
+      for (int item = 0; item < change.writes; item++) begin
+        want = exp_writes.pop_front();
+        if (int'(seen_writes[item].index) != want.index || seen_writes[item].pattern != gen_pattern(
+                want.serial, want.part
+            ) || seen_writes[item].action != gen_action(
+                want.serial
+            )) begin
+          fail($sformatf(
+               "write at %0d does not match rule %0d entry %0d at %0d",
+               seen_writes[item].index,
+               want.serial,
+               want.part,
+               want.index
+               ));
+        end
+      end
+      seen_writes.delete();
+      // clear before set
+      if (commit_data.clr.valid) begin
+        for (int index = commit_data.clr.lo; index <= commit_data.clr.hi; index++) begin
+          shadow_valid[index] = 1'b0;
+        end
+      end
+      if (commit_data.set.valid) begin
+        for (int index = commit_data.set.lo; index <= commit_data.set.hi; index++) begin
+          shadow_valid[index] = 1'b1;
+        end
+      end
+      if (change.last && change.set.valid) serial_committed[change.serial] = 1'b1;
+      if (change.last && !change.set.valid) serial_committed.delete(change.serial);
+      check_atomic();
+      if (change.last) check_pending = 1'b1;
+    end
+  end
+
+  // committed entries form whole blocks of live rules
+  function automatic void check_atomic();
+    int runs = 0;
+    int index = 0;
+    bit seen_serial[int];
+    while (index < NUM_ENTRIES) begin
+      if (!shadow_valid[index]) begin
+        index++;
+      end else begin
+        int serial = int'(shadow_pattern[index].value[31:0]);
+        int length;
+        bit parts[];
+        if (!serial_count.exists(serial)) fail($sformatf("entry %0d holds no known rule", index));
+        if (seen_serial.exists(serial)) fail($sformatf("rule %0d is split", serial));
+        if (!serial_committed.exists(serial)) begin
+          fail($sformatf("entry %0d of rule instance %0d is committed but not live", index, serial
+               ));
+        end
+        seen_serial[serial] = 1'b1;
+        length = serial_count[serial];
+        parts = new[length];
+        for (int offset = 0; offset < length; offset++) begin
+          int part;
+          if (index + offset >= NUM_ENTRIES || !shadow_valid[index + offset]
+              || int'(shadow_pattern[index + offset].value[31:0]) != serial) begin
+            fail($sformatf("rule instance %0d is committed in part at %0d", serial, index));
+          end
+          part = int'(shadow_pattern[index+offset].value[47:32]);
+          if (part >= length || parts[part])
+            fail($sformatf("rule instance %0d repeats an entry", serial));
+          parts[part] = 1'b1;
+          if (shadow_pattern[index+offset] != gen_pattern(
+                  serial, part
+              ) || shadow_action[index+offset] != gen_action(
+                  serial
+              )) begin
+            fail($sformatf("entry %0d is corrupt", index + offset));
+          end
+        end
+        runs++;
+        index += length;
+      end
+    end
+    if (runs != serial_committed.size()) begin
+      fail($sformatf("%0d committed blocks for %0d live rules", runs, serial_committed.size()));
+    end
+    checks_done++;
+  endfunction
+
+  // completions
+  always @(posedge clk_i) begin
+    if (rst_ni && cpl_valid && cpl_ready) begin
+      cpl_t want;
+      if (trace) $display("%0d cpl %032h", cycle, cpl_data);
+      if (exp_cpls.size() == 0) fail("completion not expected");
+      want = exp_cpls.pop_front();
+      if (cpl_data != want) begin
+        fail($sformatf("completion %032h, expected %032h", cpl_data, want));
+      end
+      if (exp_commits.size() != 0 && exp_cpls.size() == 0)
+        fail("completion before its commit change");
+      commands_done++;
+      last_progress = cycle;
+    end
+  end
+
+  // structures against the reference once a command has committed
+  always @(negedge clk_i) begin
+    if (check_pending) begin
+      check_pending = 1'b0;
+      check_tables();
+    end
+  end
+
+  function automatic void check_tables();
+    int used = 0;
+    logic [NUM_BANKS-1:0] banks = '0;
+    int bank_free[NUM_BANKS];
+    int last_end[NUM_BANKS];
+    int last_first = -1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_free[bank] = BANK_ENTRIES;
+    end
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      bit busy = (cell_serial[index] != FREE);
+      if (u_dut.u_rule_map.bits_q[index/64][index%64] != ref_present[index]) begin
+        fail($sformatf("rule map bit %0d", index));
+      end
+      if (u_dut.u_used_map.bits_q[index/64][index%64] != busy) begin
+        fail($sformatf("entry map bit %0d", index));
+      end
+      if (shadow_valid[index] != busy) fail($sformatf("committed state of entry %0d", index));
+      if (busy) begin
+        logic [RULE_W-1:0] owner = RULE_W'(serial_rule[cell_serial[index]]);
+        used++;
+        bank_free[index/BANK_ENTRIES]--;
+        if (u_dut.u_mirror.words_q[index] != {owner, gen_action(
+                cell_serial[index]
+            ), gen_pattern(
+                cell_serial[index], cell_part[index]
+            )}) begin
+          fail($sformatf("mirror entry %0d", index));
+        end
+        if (shadow_pattern[index] != gen_pattern(cell_serial[index], cell_part[index])) begin
+          fail($sformatf("entry %0d holds the wrong pattern", index));
+        end
+      end
+      if (ref_present[index]) begin
+        int rule_bank = index / BANK_ENTRIES;
+        banks[rule_bank] = 1'b1;
+        if (u_dut.u_rule_table.words_q[index] != {ENTRY_W'(ref_base[index]),
+                                                  (ENTRY_W+1)'(ref_count[index])}) begin
+          fail($sformatf("rule table entry %0d", index));
+        end
+        // blocks inside the region and in rule-number order
+        if (ref_first_bank[index] != last_first) begin
+          last_first  = ref_first_bank[index];
+          last_end[0] = ref_first_bank[index] * BANK_ENTRIES;
+        end
+        if (ref_base[index] < last_end[0]
+            || ref_base[index] + ref_count[index] > (ref_last_bank[index] + 1) * BANK_ENTRIES) begin
+          fail($sformatf("block of rule %0d out of order or outside its region", index));
+        end
+        last_end[0] = ref_base[index] + ref_count[index];
+        for (int part = 0; part < ref_count[index]; part++) begin
+          if (cell_serial[ref_base[index]+part] != ref_serial[index]) begin
+            fail($sformatf("block of rule %0d is not contiguous", index));
+          end
+        end
+      end
+    end
+    if (int'(occupied) != used) fail($sformatf("occupied_o %0d, expected %0d", occupied, used));
+    if (bank_has_rule != banks) fail("bank_has_rule_o");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (int'(u_dut.u_space.bank_free_q[bank]) != bank_free[bank]) begin
+        fail($sformatf("free count of bank %0d", bank));
+      end
+    end
+  endfunction
+
+  // scenarios
+  int churn_counts[$];
+
+  function automatic int present_in(input int lo, input int hi);
+    int total = 0;
+    for (int rule = lo; rule <= hi; rule++) total += ref_present[rule];
+    return total;
+  endfunction
+
+  function automatic int pick_absent(input int lo, input int hi);
+    int rule;
+    do rule = $urandom_range(lo, hi); while (ref_present[rule]);
+    return rule;
+  endfunction
+
+  function automatic int pick_present(input int lo, input int hi);
+    int rule;
+    do rule = $urandom_range(lo, hi); while (!ref_present[rule]);
+    return rule;
+  endfunction
+
+  task automatic delete_all(input int profile, input int first_bank, input int last_bank);
+    for (int rule = first_bank * BANK_ENTRIES; rule < (last_bank + 1) * BANK_ENTRIES; rule++) begin
+      if (ref_present[rule]) delete_rule(profile, first_bank, last_bank, rule);
+    end
+  endtask
+
+  task automatic directed_basic();
+    // placement in the middle of the gap, then neighbours
+    insert(0, 0, 0, 500, 10);
+    insert(0, 0, 0, 100, 1);
+    insert(0, 0, 0, 900, 30);
+    insert(0, 0, 0, 0, 4);
+    insert(0, 0, 0, 1023, 7);
+    // refusals
+    insert(0, 0, 0, 500, 3);
+    delete_rule(0, 0, 0, 501);
+    delete_rule(0, 0, 0, 0);
+    delete_rule(0, 0, 0, 1023);
+    insert(0, 0, 0, 0, 2);
+    issue(OP_NONE, 4'd9, ST_FORMAT, 0, 0, 0, 12, 0);
+    issue(OP_INSERT, 4'd1, ST_PROFILE, 3, 0, 0, 13, 0);
+    issue(OP_DELETE, 4'd2, ST_RULE, 1, 0, 0, 2000, 0);
+    issue(OP_INSERT, 4'd1, ST_RANGE, 0, 0, 0, 14, 0);
+    issue(OP_INSERT, 4'd1, ST_BUDGET, 0, 0, 0, 15, 901);
+    insert(0, 0, 0, 0, 2);
+    drain();
+  endtask
+
+  // chains that reach both edges of a one-bank region, then a full region
+  task automatic directed_edges();
+    insert(0, 2, 2, 3071, 500);
+    insert(0, 2, 2, 3070, 300);
+    insert(0, 2, 2, 3000, 100);
+    insert(0, 2, 2, 2100, 50);
+    insert(0, 2, 2, 2048, 20);
+    drain();
+    // the upper chain takes every free entry above the gap
+    insert(0, 2, 2, 2049, 1024 - used_in(2) - 10);
+    drain();
+    insert(0, 2, 2, 2050, 11);
+    insert(0, 2, 2, 2051, 10);
+    insert(0, 2, 2, 2052, 1);
+    delete_rule(0, 2, 2, 2048);
+    delete_rule(0, 2, 2, 3071);
+    drain();
+    delete_all(0, 2, 2);
+    // the lower chain reaches the first entry
+    insert(0, 3, 3, 3072 + 1000, 100);
+    insert(0, 3, 3, 3072 + 20, 30);
+    insert(0, 3, 3, 3072 + 1023, 1024 - used_in(3));
+    insert(0, 3, 3, 3072 + 1022, 1);
+    drain();
+    delete_all(0, 3, 3);
+    drain();
+  endtask
+
+  function automatic int used_in(input int bank);
+    int total = 0;
+    for (int index = bank * BANK_ENTRIES; index < (bank + 1) * BANK_ENTRIES; index++) begin
+      total += (cell_serial[index] != FREE);
+    end
+    return total;
+  endfunction
+
+  // two profiles in adjacent regions, inserts at both edges
+  task automatic adjacent_regions();
+    insert(1, 4, 5, 6143, 200);
+    insert(2, 6, 7, 6144, 200);
+    insert(1, 4, 5, 4096, 100);
+    insert(2, 6, 7, 8191, 100);
+    for (int round = 0; round < 120; round++) begin
+      int big = $urandom_range(0, 9) == 0;
+      int count = big ? $urandom_range(50, 300) : $urandom_range(1, 40);
+      if (round % 2 == 0) begin
+        insert(1, 4, 5, ($urandom_range(0, 3) == 0) ? 6143 - $urandom_range(0, 3) : pick_absent(
+               4096, 6143), count);
+      end else begin
+        insert(2, 6, 7, ($urandom_range(0, 3) == 0) ? 6144 + $urandom_range(0, 3) : pick_absent(
+               6144, 8191), count);
+      end
+      if (round % 7 == 6 && present_in(4096, 6143) > 0)
+        delete_rule(1, 4, 5, pick_present(4096, 6143));
+      if (round % 7 == 3 && present_in(6144, 8191) > 0)
+        delete_rule(2, 6, 7, pick_present(6144, 8191));
+    end
+    drain();
+    delete_all(1, 4, 5);
+    delete_all(2, 6, 7);
+    drain();
+  endtask
+
+  // a dense region, where inserts need long chains both ways
+  task automatic dense_churn(input int commands);
+    for (int step = 0; step < commands; step++) begin
+      int used = used_in(1);
+      int count = ($urandom_range(0, 7) == 0) ? $urandom_range(20, 120) : $urandom_range(1, 6);
+      if (used < 960 || $urandom_range(0, 2) == 0 || present_in(1024, 2047) == 0) begin
+        insert(0, 1, 1, pick_absent(1024, 2047), count);
+      end else if ($urandom_range(0, 9) == 0) begin
+        insert(0, 1, 1, pick_present(1024, 2047), count);
+      end else begin
+        delete_rule(0, 1, 1, pick_present(1024, 2047));
+      end
+    end
+    drain();
+    reset_in_chain();
+  endtask
+
+  // an asynchronous reset while a long chain is under way empties the table
+  int resets_done = 0;
+  string reset_state = "";
+
+  task automatic reset_in_chain();
+    int wait_cycles = 0;
+    while (1024 - used_in(1) < 200) delete_rule(0, 1, 1, pick_present(1024, 2047));
+    drain();
+    insert(0, 1, 1, pick_absent(1024, 2047), 1024 - used_in(1) - 2);
+    while (wait_cycles < 20000 && !(u_dut.state_q inside {UE_COPY_WAIT, UE_BLOCK_COMMIT})) begin
+      @(negedge clk_i);
+      wait_cycles++;
+    end
+    if (!(u_dut.state_q inside {UE_COPY_WAIT, UE_BLOCK_COMMIT})) fail("no chain to reset in");
+    repeat ($urandom_range(0, 40)) @(negedge clk_i);
+    reset_state = u_dut.state_q.name();
+    rst_ni = 1'b0;
+    hdr_valid = 1'b0;
+    entry_valid <= 1'b0;
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      ref_present[index]  = 1'b0;
+      cell_serial[index]  = FREE;
+      shadow_valid[index] = 1'b0;
+    end
+    exp_commits.delete();
+    exp_writes.delete();
+    exp_cpls.delete();
+    feed.delete();
+    feed_part = 0;
+    seen_writes.delete();
+    serial_committed.delete();
+    check_pending = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    check_tables();
+    resets_done++;
+    $display("reset in state %s of a chain, table empty afterwards", reset_state);
+  endtask
+
+  // the churn of the specification over the whole table
+  task automatic table_churn();
+    int count_index = 0;
+    longint start_cycle;
+    longint start_writes;
+    int start_commands;
+    int start_inserts;
+    int start_deletes;
+    longint start_moves;
+    longint start_new;
+    int table_used = 0;
+    int refusals;
+    real cycles_per_command;
+    perf_mode = 1'b1;
+    while (table_used < CHURN_FILL) begin
+      insert(0, 0, 7, pick_absent(0, NUM_ENTRIES - 1), churn_counts[count_index]);
+      table_used += churn_counts[count_index++];
+    end
+    drain();
+    start_cycle = longint'(cycle);
+    start_writes = write_count;
+    start_commands = commands_done;
+    start_inserts = stat_inserts;
+    start_deletes = stat_deletes;
+    start_moves = stat_moves;
+    start_new = stat_new;
+    refusals = full_count + exists_count + missing_count;
+    for (int step = 0; step < churn_commands; step++) begin
+      table_used = used_in(0) + used_in(1) + used_in(2) + used_in(3) + used_in(4) + used_in(5) +
+          used_in(6) + used_in(7);
+      if (table_used < CHURN_FILL) begin
+        insert(0, 0, 7, pick_absent(0, NUM_ENTRIES - 1), churn_counts[count_index++]);
+      end else begin
+        delete_rule(0, 0, 7, pick_present(0, NUM_ENTRIES - 1));
+      end
+    end
+    drain();
+    cycles_per_command = real'(longint'(cycle) - start_cycle) / real'(commands_done - start_commands);
+    $display("churn: %0d commands (%0d inserts, %0d deletes, %0d refused) in %0d cycles",
+             commands_done - start_commands, stat_inserts - start_inserts,
+             stat_deletes - start_deletes, full_count + exists_count + missing_count - refusals,
+             longint'(cycle) - start_cycle);
+    $display("churn: %.1f entry writes per insert (%.1f new, %.1f moves), %.1f cycles per command",
+             real'(write_count - start_writes) / real'(stat_inserts - start_inserts),
+             real'(stat_new - start_new) / real'(stat_inserts - start_inserts),
+             real'(stat_moves - start_moves) / real'(stat_inserts - start_inserts),
+             cycles_per_command);
+    $display(
+        "churn: %.2f million commands a second at 450 MHz, target at most %0d cycles per command",
+        450.0 / cycles_per_command, CYCLE_TARGET);
+    if (rate_check && cycles_per_command > real'(CYCLE_TARGET)) begin
+      fail("churn command rate below the target");
+    end
+    perf_mode = 1'b0;
+  endtask
+
+  initial begin
+    int file;
+    int value;
+    string path;
+    process::self().srandom(FUNC_SEED);
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      cell_serial[index]  = FREE;
+      shadow_valid[index] = 1'b0;
+    end
+    trace = $test$plusargs("trace");
+    rate_check = $test$plusargs("rate_check");
+    void'($value$plusargs("churn=%d", churn_commands));
+    if (!$value$plusargs("counts=%s", path)) fail("no +counts= file");
+    file = $fopen(path, "r");
+    if (file == 0) fail("cannot open the churn count file");
+    while ($fscanf(file, "%h", value) == 1) churn_counts.push_back(value);
+    $fclose(file);
+    if (churn_counts.size() < churn_commands + 1000) fail("churn count file too short");
+
+    repeat (3) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    directed_basic();
+    $display("directed placement and refusals done, %0d commands", commands_done);
+    directed_edges();
+    $display("region edge chains done, %0d commands", commands_done);
+    adjacent_regions();
+    $display("adjacent regions done, %0d commands", commands_done);
+    dense_churn(1500);
+    $display("dense churn done, %0d commands, %0d up and %0d down chains, longest %0d blocks",
+             commands_done, chains_up, chains_down, longest_chain);
+    delete_all(0, 0, 0);
+    drain();
+    table_churn();
+
+    if (edge_chains == 0) fail("no chain reached a region edge");
+    if (full_count == 0 || exists_count == 0 || missing_count == 0)
+      fail("a refusal was not exercised");
+    $display("%0d commands, %0d entry writes, %0d atomicity checks, %0d chains to a region edge",
+             commands_done, write_count, checks_done, edge_chains);
+    $display("PASS update_engine");
+    $finish;
+  end
+
+endmodule

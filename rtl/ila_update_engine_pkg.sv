@@ -1,0 +1,107 @@
+package ila_update_engine_pkg;
+
+  import ila_pkg::*;
+
+  // positions and counts that reach one past the table end
+  localparam int unsigned SPAN_W = ENTRY_W + 1;
+
+  // map words and summary level
+  localparam int unsigned WORD_BITS = (BANK_ENTRIES < 64) ? BANK_ENTRIES : 64;
+  localparam int unsigned BIT_SEL_W = $clog2(WORD_BITS);
+  localparam int unsigned MAP_WORDS = NUM_ENTRIES / WORD_BITS;
+  localparam int unsigned WORD_SEL_W = $clog2(MAP_WORDS);
+  localparam int unsigned WORDS_PER_BANK = BANK_ENTRIES / WORD_BITS;
+  localparam int unsigned PE_W = (MAP_WORDS > WORD_BITS) ? MAP_WORDS : WORD_BITS;
+  localparam int unsigned PE_SEL_W = $clog2(PE_W);
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] base;
+    logic [SPAN_W-1:0]  count;
+  } rule_loc_t;
+
+  typedef struct packed {
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+    tern_t               pattern;
+  } mirror_t;
+
+  typedef enum logic [1:0] {
+    COMMIT_MOVE   = 2'd0,
+    COMMIT_INSERT = 2'd1,
+    COMMIT_DELETE = 2'd2
+  } commit_kind_e;
+
+  typedef enum logic [5:0] {
+    UE_IDLE,
+    UE_REFUSE,
+    UE_FIND_RULE,
+    UE_FIND_PREV,
+    UE_READ_PREV,
+    UE_READ_NEXT,
+    UE_GAP,
+    UE_PLACE,
+    UE_PLACE_FIT,
+    UE_UP_WALK,
+    UE_DOWN_START,
+    UE_DOWN_SETUP,
+    UE_DOWN_WALK,
+    UE_FAR_READ,
+    UE_FAR_RULE,
+    UE_BLOCK_READ,
+    UE_BLOCK_BASE,
+    UE_BLOCK_SHIFT,
+    UE_BLOCK_SPAN,
+    UE_BLOCK_SETUP,
+    UE_COPY_READ,
+    UE_COPY_LOAD,
+    UE_COPY_WAIT,
+    UE_BLOCK_COMMIT,
+    UE_BLOCK_NEXT,
+    UE_NEW_SETUP,
+    UE_NEW_ENTRY,
+    UE_NEW_WAIT,
+    UE_NEW_COMMIT,
+    UE_DEL_READ,
+    UE_DEL_SETUP,
+    UE_DEL_SETTLE,
+    UE_DEL_COMMIT
+  } ue_state_e;
+
+  // bit i is set when any bit below i is set, in log depth
+  function automatic logic [PE_W-1:0] or_below(input logic [PE_W-1:0] bits);
+    logic [PE_W-1:0] acc;
+    acc = bits << 1;
+    for (int unsigned step = 1; step < PE_W; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return acc;
+  endfunction
+
+  // bit i is set when any bit above i is set
+  function automatic logic [PE_W-1:0] or_above(input logic [PE_W-1:0] bits);
+    logic [PE_W-1:0] acc;
+    acc = bits >> 1;
+    for (int unsigned step = 1; step < PE_W; step = step * 2) begin
+      acc = acc | (acc >> step);
+    end
+    return acc;
+  endfunction
+
+  function automatic logic [PE_SEL_W-1:0] onehot_index(input logic [PE_W-1:0] onehot);
+    logic [PE_SEL_W-1:0] index;
+    index = '0;
+    for (int unsigned bit_pos = 0; bit_pos < PE_W; bit_pos++) begin
+      index = index | ({PE_SEL_W{onehot[bit_pos]}} & PE_SEL_W'(bit_pos));
+    end
+    return index;
+  endfunction
+
+  function automatic logic [PE_SEL_W-1:0] lowest_set(input logic [PE_W-1:0] bits);
+    return onehot_index(bits & ~or_below(bits));
+  endfunction
+
+  function automatic logic [PE_SEL_W-1:0] highest_set(input logic [PE_W-1:0] bits);
+    return onehot_index(bits & ~or_above(bits));
+  endfunction
+
+endpackage
