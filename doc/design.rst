@@ -25,13 +25,14 @@ acceptance cycle.
        registered
    * - 1
      - ``ila_key_builder``
-     - Profile settings sampled once, three range source words selected
+     - Profile settings sampled once, bank enables of the profile's region
+       formed, three range source words selected
    * - 2
      - ``ila_key_builder``
      - Three ``ila_range_encoder`` instances encode the values
    * - 3
      - ``ila_key_builder``
-     - 20 key words placed, bank enables of the profile's region formed
+     - 20 key words placed
    * - 4
      - ``ila_tcam_bank``
      - Key presented to the banks of the region, a slot's entry write
@@ -125,8 +126,8 @@ Commands and registers
 The command interface parses the command stream, takes the profile snapshot at
 each header, sets the statuses that need no table state, and keeps a count of
 commands in progress per profile. The register block applies a profile write
-only when no commit change is between the arbiter and the resolver, and checks
-it in the cycle it takes effect. A header for the same profile in that cycle
+only when no commit change is being accepted by the arbiter or is on its way
+to the resolver, and checks it in the cycle it takes effect. A header for the same profile in that cycle
 wins, because the command interface reports it as in progress combinationally.
 
 Memories

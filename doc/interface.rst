@@ -124,8 +124,8 @@ the block is out of reset, fewer than 13 lookups were outstanding at the end of
 the previous cycle, and the cycle is not taken by an entry write. The block
 takes a cycle for an entry write only when the update engine has a write
 waiting, and never takes two such cycles less than 16 cycles apart. While no
-write is waiting, the block accepts a lookup in every cycle in which the result
-port is ready. While writes are waiting without end, it accepts 15 lookups in
+write is waiting and the result port has been ready, the block accepts a lookup
+in every cycle. While writes are waiting without end, it accepts 15 lookups in
 every 16 cycles.
 
 Latency and order

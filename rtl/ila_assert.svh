@@ -7,8 +7,17 @@
   name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: %s", `"name`");
 
+// known-value checks fire only in a four-state simulator, so Verilator builds leave them out
+`ifdef VERILATOR
+`define ILA_ASSERT_KNOWN(name, sig, clk, rst_n)
+`else
 `define ILA_ASSERT_KNOWN(name, sig, clk, rst_n) \
-  `ILA_ASSERT(name, !$isunknown(sig), clk, rst_n)
+  always @(posedge clk) begin \
+    if (rst_n) begin \
+      name: assert (!$isunknown(sig)) else $error("%m: %s", `"name`"); \
+    end \
+  end
+`endif
 
 `define ILA_COVER(name, prop, clk, rst_n) \
   name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));

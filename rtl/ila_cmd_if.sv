@@ -287,10 +287,12 @@ module ila_cmd_if
   `ILA_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_cpl_tvalid_known, cpl_tvalid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
-  `ILA_ASSERT(a_cmd_status_known, cmd_valid_o |-> !$isunknown({cmd_o.opcode, cmd_o.raw_opcode,
-                                                               cmd_o.status, cmd_o.profile,
-                                                               cmd_o.rule}), clk_i, rst_ni)
-  `ILA_ASSERT(a_cpl_known, cpl_tvalid_o |-> !$isunknown(cpl_tdata_o), clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_cmd_status_known, cmd_valid_o ? {cmd_o.opcode, cmd_o.raw_opcode, cmd_o.status,
+                                                     cmd_o.profile, cmd_o.rule} : '0, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_cpl_known, cpl_tvalid_o ? cpl_tdata_o : '0, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_cmd_in_held, cmd_tvalid_i, cmd_tready_o, {cmd_tdata_i, cmd_tlast_i}, clk_i,
+                     rst_ni)
+  `ILA_ASSERT_STABLE(a_cpl_in_held, cpl_valid_i, cpl_ready_o, cpl_i, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cmd_stable, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_tvalid_o, cpl_tready_i, cpl_tdata_o, clk_i, rst_ni)
   `ILA_ASSERT(a_in_progress_limit, in_progress_q <= PROGRESS_W'(MAX_IN_PROGRESS), clk_i, rst_ni)

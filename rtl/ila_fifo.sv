@@ -60,7 +60,7 @@ module ila_fifo #(
 
   `ILA_ASSERT_KNOWN(a_push_known, push_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_pop_known, pop_i, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(a_data_known, !push_i || !$isunknown(data_i), clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_data_known, push_i ? data_i : '0, clk_i, rst_ni)
   `ILA_ASSERT(a_no_overflow, !(push_i && full_o), clk_i, rst_ni)
   `ILA_ASSERT(a_no_underflow, !(pop_i && empty_o), clk_i, rst_ni)
   `ILA_ASSERT(a_pointers_agree, (write_ptr_q == read_ptr_q) == (empty_o || full_o), clk_i, rst_ni)

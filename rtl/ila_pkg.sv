@@ -39,6 +39,8 @@ package ila_pkg;
 
   // lookup pipeline
   localparam int unsigned LOOKUP_LATENCY = 12;
+  // one more than the latency, so a ready result port never holds back intake
+  localparam int unsigned MAX_OUTSTANDING = LOOKUP_LATENCY + 1;
   localparam int unsigned RESULT_DEPTH = 16;
 
   // range fields
@@ -46,7 +48,6 @@ package ila_pkg;
   localparam int unsigned NUM_RANGES = 3;
   localparam int unsigned ENC_WORDS = 4;
   localparam int unsigned ENC_W = ENC_WORDS * WORD_W;
-  localparam int unsigned MAX_FIELD_STRINGS = 2 * RANGE_W - 2;
   localparam int unsigned FIELD_COUNT_W = 8;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned BUDGET_RESET = 900;

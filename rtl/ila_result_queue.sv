@@ -1,6 +1,7 @@
 `include "ila_assert.svh"
 
 module ila_result_queue
+  import ila_pkg::MAX_OUTSTANDING;
   import ila_pkg::RESULT_DEPTH;
   import ila_pkg::RESULT_W;
   import ila_pkg::result_t;
@@ -16,7 +17,7 @@ module ila_result_queue
 );
 
   localparam int unsigned CountW = $clog2(RESULT_DEPTH + 1);
-  localparam int unsigned MaxOutstanding = 13;
+  localparam int unsigned MaxOutstanding = MAX_OUTSTANDING;
 
   logic queue_push;
   logic queue_full;

@@ -31,8 +31,7 @@ module ila_search_arbiter
     output logic commit_inflight_o
 );
 
-  // one more than the lookup latency, so a ready result port never holds back intake
-  localparam int unsigned MaxOutstanding = 13;
+  localparam int unsigned MaxOutstanding = MAX_OUTSTANDING;
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned GapW = $clog2(WRITE_SPACING + 1);
   // the resolver applies a commit change six cycles after acceptance, and two more cycles are kept
@@ -125,7 +124,8 @@ module ila_search_arbiter
     end
   end
 
-  assign commit_inflight_o = window_q != '0;
+  // a commit change in its acceptance cycle already counts, so a profile write never meets it
+  assign commit_inflight_o = rst_ni && (commit_valid_i || (window_q != '0));
 
   // checks
   // the disable of a temporal check samples rst_ni, which lint takes for a synchronous reset

@@ -244,8 +244,8 @@ module tb_search_arbiter;
     // reference handshakes
     expect_write_ready = write_offered && (last_write < 0 || cycle - last_write >= Spacing);
     expect_lookup_ready = outstanding < MaxOutstanding && !expect_write_ready;
-    expect_inflight = last_commit >= 0 && cycle - last_commit >= 1 &&
-        cycle - last_commit <= CommitWindow;
+    expect_inflight = commit_valid || (last_commit >= 0 && cycle - last_commit >= 1 &&
+        cycle - last_commit <= CommitWindow);
     if (write_ready !== expect_write_ready) begin
       $fatal(1, "cycle %0d: write ready %b, expected %b", cycle, write_ready, expect_write_ready);
     end
