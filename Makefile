@@ -22,12 +22,38 @@ all: lint test elab
 # each test folder adds its tests to TESTS and a rule named test-<name>
 include $(wildcard dv/model/test.mk) $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
-test: $(addprefix test-,$(TESTS))
-	@echo "$(words $(TESTS)) passed, 0 failed"
+# tests that fail today and are listed as known issues in the README
+KNOWN_FAILING :=
+TEST_JOBS ?= 4
+RESULTS = $(BUILD)/results
+
+# every test runs, each leaves a pass or fail mark, and the count closes the log
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix $(RESULTS)/,$(TESTS)) || true
+	@pass=0; fail=0; known=""; failed=""; \
+	for name in $(TESTS); do \
+	  if [ "$$(cat $(RESULTS)/$$name 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  elif echo " $(KNOWN_FAILING) " | grep -q " $$name "; then known="$$known $$name"; \
+	  else fail=$$((fail + 1)); failed="$$failed $$name"; fi; \
+	done; \
+	[ -z "$$known" ] || echo "known failing (listed in the README):$$known"; \
+	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+$(RESULTS)/%:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
+	  echo pass > $@; echo "PASS $*"; \
+	else echo fail > $@; echo "FAIL $* (log: $(RESULTS)/$*.log)"; tail -n 15 $(RESULTS)/$*.log; fi
 
 FORMAL_JOBS :=
 include $(sort $(wildcard formal/*/formal.mk))
 include $(wildcard flow/*.mk)
+
+# the top-level tests share one build, made before they start
+$(addprefix $(RESULTS)/,$(filter top_%,$(TESTS))): $(TOP_SIM)
 
 clean:
 	rm -rf $(BUILD)
