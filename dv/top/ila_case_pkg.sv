@@ -1,0 +1,351 @@
+package ila_case_pkg;
+
+  typedef enum {
+    REC_CFG,
+    REC_RD,
+    REC_CMD,
+    REC_LKP,
+    REC_KEY,
+    REC_STREAM,
+    REC_SYNC,
+    REC_IDLE,
+    REC_RESET,
+    REC_MEASURE,
+    REC_SKEW,
+    REC_STALL,
+    REC_END
+  } rec_kind_e;
+
+  // result beat as a step function of the version. A pair whose version repeats in the next pair is
+  // a result seen in the middle of that command, between versions v-1 and v, at rank 2v-1, and the
+  // result of version v itself has rank 2v.
+  class step_fn;
+    int unsigned  version[$];
+    logic [127:0] result[$];
+
+    function bit middle(int i);
+      return i + 1 < version.size() && version[i + 1] == version[i];
+    endfunction
+
+    function logic [127:0] at(int unsigned v);
+      logic [127:0] r = result[0];
+      foreach (version[i]) if (version[i] <= v && !middle(i)) r = result[i];
+      return r;
+    endfunction
+
+    // results allowed at one rank
+    function void at_rank(int rank, ref logic [127:0] allowed[$]);
+      allowed.delete();
+      if (rank % 2 == 0) allowed.push_back(at(rank / 2));
+      else foreach (version[i]) if (middle(i) && 2 * version[i] - 1 == rank) allowed.push_back(result[i]);
+    endfunction
+
+    function string image();
+      string s = "";
+      foreach (version[i]) s = {s, $sformatf(" v%0d%s:%032h", version[i], middle(i) ? "-" : "", result[i])};
+      return s;
+    endfunction
+  endclass
+
+  class case_record;
+    rec_kind_e    kind;
+    int           line;
+    logic [11:0]  addr;
+    logic [31:0]  data;
+    logic [3:0]   strb;
+    logic [1:0]   resp;
+    logic [127:0] beats[$];
+    logic [127:0] cpl;
+    bit           has_cpl;
+    logic [1:0]   profile;
+    logic [31:0]  tag;
+    logic [511:0] fv;
+    step_fn       step;
+    int           count;
+    string        name;
+  endclass
+
+  class pool_key;
+    logic [1:0]   profile;
+    logic [511:0] fv;
+    step_fn       step;
+  endclass
+
+  // tokens of one line
+  function automatic void split(string line, ref string tokens[$]);
+    string word = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      if (c == " " || c == "\t" || c == "\n" || c == 8'd13) begin
+        if (word.len() != 0) tokens.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() != 0) tokens.push_back(word);
+  endfunction
+
+  function automatic logic [511:0] hex_value(string s, int max_digits, output bit ok);
+    logic [511:0] v = '0;
+    ok = s.len() > 0 && s.len() <= max_digits;
+    for (int i = 0; i < s.len(); i++) begin
+      byte c = s[i];
+      logic [3:0] d;
+      if (c >= "0" && c <= "9") d = 4'(int'(c) - int'("0"));
+      else if (c >= "a" && c <= "f") d = 4'(int'(c) - int'("a") + 10);
+      else if (c >= "A" && c <= "F") d = 4'(int'(c) - int'("A") + 10);
+      else begin
+        d = 0;
+        ok = 0;
+      end
+      v = {v[507:0], d};
+    end
+    return v;
+  endfunction
+
+  function automatic int dec_value(string s, output bit ok);
+    int v = 0;
+    bit negative = 0;
+    int first = 0;
+    ok = s.len() > 0;
+    if (ok && s[0] == "-") begin
+      negative = 1;
+      first = 1;
+      ok = s.len() > 1;
+    end
+    for (int i = first; i < s.len(); i++) begin
+      if (s[i] < "0" || s[i] > "9") ok = 0;
+      else v = v * 10 + int'(s[i]) - int'("0");
+    end
+    return negative ? -v : v;
+  endfunction
+
+  class case_file;
+    case_record records[$];
+    pool_key    pool[int];
+    string      error;
+
+    local bit   bad;
+    local int   lineno;
+
+    local function void fail(string what);
+      if (!bad) error = $sformatf("line %0d: %s", lineno, what);
+      bad = 1;
+    endfunction
+
+    local function logic [511:0] hex(const ref string tokens[$], input int index, input int digits);
+      bit ok;
+      logic [511:0] v;
+      if (index >= tokens.size()) begin
+        fail("missing field");
+        return '0;
+      end
+      v = hex_value(tokens[index], digits, ok);
+      if (!ok) fail($sformatf("bad hex field '%s'", tokens[index]));
+      return v;
+    endfunction
+
+    local function int dec(const ref string tokens[$], input int index);
+      bit ok;
+      int v;
+      if (index >= tokens.size()) begin
+        fail("missing field");
+        return 0;
+      end
+      v = dec_value(tokens[index], ok);
+      if (!ok) fail($sformatf("bad decimal field '%s'", tokens[index]));
+      return v;
+    endfunction
+
+    local function step_fn steps(const ref string tokens[$], input int first);
+      step_fn s = new();
+      int n = dec(tokens, first);
+      if (n < 1) fail("empty step function");
+      if (tokens.size() != first + 1 + 2 * n) fail("step function length");
+      for (int i = 0; i < n && !bad; i++) begin
+        s.version.push_back(dec(tokens, first + 1 + 2 * i));
+        s.result.push_back(128'(hex(tokens, first + 2 + 2 * i, 32)));
+        if (i == 0 && s.version[0] != 0) fail("step function must start at version 0");
+        if (i > 0 && s.version[i] < s.version[i - 1]) fail("step versions descending");
+        if (i > 0 && s.version[i] == 0) fail("a middle result before version 0");
+      end
+      return s;
+    endfunction
+
+    function bit load(string path);
+      int fd;
+      string line;
+      string tokens[$];
+      case_record last_lkp;
+      case_record last_cmd;
+      bit ended = 0;
+      bad = 0;
+      lineno = 0;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        error = {"cannot open case file ", path};
+        return 0;
+      end
+      while (!bad && $fgets(line, fd) > 0) begin
+        case_record r;
+        lineno++;
+        split(line, tokens);
+        if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+        if (ended) begin
+          fail("record after end");
+          break;
+        end
+        r = new();
+        r.line = lineno;
+        case (tokens[0])
+          "cfg": begin
+            if (tokens.size() != 5) fail("cfg takes four fields");
+            r.kind = REC_CFG;
+            r.addr = 12'(hex(tokens, 1, 3));
+            r.data = 32'(hex(tokens, 2, 8));
+            r.strb = 4'(hex(tokens, 3, 1));
+            r.resp = 2'(hex(tokens, 4, 1));
+          end
+          "rd": begin
+            if (tokens.size() != 4) fail("rd takes three fields");
+            r.kind = REC_RD;
+            r.addr = 12'(hex(tokens, 1, 3));
+            r.data = 32'(hex(tokens, 2, 8));
+            r.resp = 2'(hex(tokens, 3, 1));
+          end
+          "cmd": begin
+            int n = dec(tokens, 1);
+            r.kind = REC_CMD;
+            if (n < 1 || tokens.size() != n + 2) fail("cmd beat count");
+            for (int i = 0; i < n && !bad; i++) r.beats.push_back(128'(hex(tokens, 2 + i, 32)));
+            last_cmd = r;
+          end
+          "cpl": begin
+            if (tokens.size() != 2) fail("cpl takes one field");
+            if (last_cmd == null || last_cmd.has_cpl) fail("cpl without its cmd");
+            else begin
+              last_cmd.cpl = 128'(hex(tokens, 1, 32));
+              last_cmd.has_cpl = 1;
+            end
+            continue;
+          end
+          "lkp": begin
+            if (tokens.size() != 4) fail("lkp takes three fields");
+            r.kind = REC_LKP;
+            r.profile = 2'(hex(tokens, 1, 1));
+            r.tag = 32'(hex(tokens, 2, 8));
+            r.fv = hex(tokens, 3, 128);
+            last_lkp = r;
+          end
+          "exp": begin
+            if (last_lkp == null || last_lkp.step != null) fail("exp without its lkp");
+            else last_lkp.step = steps(tokens, 1);
+            continue;
+          end
+          "key": begin
+            pool_key k = new();
+            int id = dec(tokens, 1);
+            k.profile = 2'(hex(tokens, 2, 1));
+            k.fv = hex(tokens, 3, 128);
+            k.step = steps(tokens, 4);
+            if (pool.exists(id)) fail("key id used twice");
+            pool[id] = k;
+            continue;
+          end
+          "stream": begin
+            if (tokens.size() != 2) fail("stream takes one field");
+            r.kind = REC_STREAM;
+            r.count = dec(tokens, 1);
+            if (pool.num() == 0) fail("stream before any key");
+          end
+          "sync": r.kind = REC_SYNC;
+          "idle": begin
+            if (tokens.size() != 2) fail("idle takes one field");
+            r.kind = REC_IDLE;
+            r.count = dec(tokens, 1);
+          end
+          "reset": begin
+            if (tokens.size() != 2) fail("reset takes one field");
+            r.kind = REC_RESET;
+            r.count = dec(tokens, 1);
+            if (r.count < 1) fail("reset needs at least one cycle");
+          end
+          "measure": begin
+            if (tokens.size() != 2) fail("measure takes one field");
+            r.kind = REC_MEASURE;
+            r.name = tokens[1];
+          end
+          "skew": begin
+            if (tokens.size() != 3 || !(tokens[1] inside {"hdr", "cpl"})) fail("skew takes hdr or cpl and a count");
+            r.kind = REC_SKEW;
+            r.name = tokens[1];
+            r.count = dec(tokens, 2);
+            if (r.name == "cpl" && r.count < 0) fail("skew cpl needs a count of zero or more");
+          end
+          "stall": begin
+            if (tokens.size() != 2) fail("stall takes one field");
+            r.kind = REC_STALL;
+            r.count = dec(tokens, 1);
+          end
+          "end": begin
+            r.kind = REC_END;
+            ended = 1;
+          end
+          default: fail($sformatf("unknown record '%s'", tokens[0]));
+        endcase
+        records.push_back(r);
+      end
+      $fclose(fd);
+      if (!bad && !ended) fail("no end record");
+      foreach (records[i]) begin
+        if (bad) break;
+        lineno = records[i].line;
+        if (records[i].kind == REC_CMD && !records[i].has_cpl) fail("cmd without cpl");
+        if (records[i].kind == REC_LKP && records[i].step == null) fail("lkp without exp");
+      end
+      return !bad;
+    endfunction
+  endclass
+
+  class lookup_item;
+    logic [1:0]   profile;
+    logic [31:0]  tag;
+    logic [511:0] fv;
+    step_fn       step;
+    bit           streamed;
+    int           line;
+  endclass
+
+  class cmd_item;
+    logic [127:0] beats[$];
+    logic [127:0] cpl;
+    int           line;
+    int           gate = -1;
+  endclass
+
+  class axi_item;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic [1:0]  resp;
+    int          line;
+    int          gate = -1;
+    bit          after_cpl;
+    int          skew;
+    bit          together;
+    bit          prompt;
+  endclass
+
+  class pending_lookup;
+    lookup_item item;
+    int         accepted;
+    int         lo;
+    int         hi;
+    bit         in_window;
+    bit         after_stall;
+  endclass
+
+endpackage

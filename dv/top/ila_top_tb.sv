@@ -1,0 +1,985 @@
+module ila_top_tb;
+  import ila_pkg::*;
+  import ila_case_pkg::*;
+
+  localparam int ClockPs = 2222;
+  localparam real ClockHz = 450.0e6;
+  localparam int OutstandingLimit = 13;
+  localparam int CommandLimit = 4;
+  localparam int WatchdogCycles = 200000;
+  localparam int CycleLimitDefault = 5000000;
+  localparam int GapPercent = 30;
+  localparam int ReadyPercent = 70;
+  localparam real LookupRateTarget = 15.0 / 16.0;
+  localparam int LatencyTarget = 16;
+  localparam real CommandRateTarget = 1.0e6;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+  always #(ClockPs / 2) clk = ~clk;
+
+  // dut ports
+  logic                     lookup_tvalid = 1'b0;
+  logic                     lookup_tready;
+  logic [FV_W-1:0]          lookup_tdata = '0;
+  logic [LOOKUP_USER_W-1:0] lookup_tuser = '0;
+  logic                     result_tvalid;
+  logic                     result_tready = 1'b0;
+  logic [RESULT_W-1:0]      result_tdata;
+  logic                     cmd_tvalid = 1'b0;
+  logic                     cmd_tready;
+  logic [CMD_W-1:0]         cmd_tdata = '0;
+  logic                     cmd_tlast = 1'b0;
+  logic                     cpl_tvalid;
+  logic                     cpl_tready = 1'b0;
+  logic [CMD_W-1:0]         cpl_tdata;
+  logic                     cpl_tlast;
+  logic                     awvalid = 1'b0;
+  logic                     awready;
+  logic [AXIL_ADDR_W-1:0]   awaddr = '0;
+  logic                     wvalid = 1'b0;
+  logic                     wready;
+  logic [AXIL_DATA_W-1:0]   wdata = '0;
+  logic [3:0]               wstrb = '0;
+  logic                     bvalid;
+  logic                     bready = 1'b0;
+  logic [1:0]               bresp;
+  logic                     arvalid = 1'b0;
+  logic                     arready;
+  logic [AXIL_ADDR_W-1:0]   araddr = '0;
+  logic                     rvalid;
+  logic                     rready = 1'b0;
+  logic [AXIL_DATA_W-1:0]   rdata;
+  logic [1:0]               rresp;
+
+  ila_top dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .lookup_tvalid_i(lookup_tvalid),
+    .lookup_tready_o(lookup_tready),
+    .lookup_tdata_i (lookup_tdata),
+    .lookup_tuser_i (lookup_tuser),
+    .result_tvalid_o(result_tvalid),
+    .result_tready_i(result_tready),
+    .result_tdata_o (result_tdata),
+    .cmd_tvalid_i   (cmd_tvalid),
+    .cmd_tready_o   (cmd_tready),
+    .cmd_tdata_i    (cmd_tdata),
+    .cmd_tlast_i    (cmd_tlast),
+    .cpl_tvalid_o   (cpl_tvalid),
+    .cpl_tready_i   (cpl_tready),
+    .cpl_tdata_o    (cpl_tdata),
+    .cpl_tlast_o    (cpl_tlast),
+    .axil_awvalid_i (awvalid),
+    .axil_awready_o (awready),
+    .axil_awaddr_i  (awaddr),
+    .axil_awprot_i  (3'b000),
+    .axil_wvalid_i  (wvalid),
+    .axil_wready_o  (wready),
+    .axil_wdata_i   (wdata),
+    .axil_wstrb_i   (wstrb),
+    .axil_bvalid_o  (bvalid),
+    .axil_bready_i  (bready),
+    .axil_bresp_o   (bresp),
+    .axil_arvalid_i (arvalid),
+    .axil_arready_o (arready),
+    .axil_araddr_i  (araddr),
+    .axil_arprot_i  (3'b000),
+    .axil_rvalid_o  (rvalid),
+    .axil_rready_i  (rready),
+    .axil_rdata_o   (rdata),
+    .axil_rresp_o   (rresp)
+  );
+
+  // cycle count and reset window
+  int now = 0;
+  always @(posedge clk) now <= now + 1;
+
+  // in_reset covers the edges at which the block is still in reset, up to and including the
+  // second edge that samples rst_ni high
+  logic in_reset = 1'b1;
+  int   high_edges = 0;
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset <= 1'b1;
+      high_edges <= 0;
+    end else if (in_reset) begin
+      high_edges <= high_edges + 1;
+      if (high_edges == 1) in_reset <= 1'b0;
+    end
+  end
+
+  // skip the first edge of the power-on reset. Random initial state can leave a synchronized reset
+  // inside the block already low at time zero, so it sees no falling edge until the first clock.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  // shared state
+  string         test_name = "top";
+  bit            always_ready;
+  bit            verbose;
+  int            cycle_limit = CycleLimitDefault;
+  int            epoch;
+  case_file      cases;
+  lookup_item    lookup_queue[$];
+  lookup_item    lookup_inflight[$];
+  pending_lookup outstanding[$];
+  cmd_item       cmd_queue[$];
+  cmd_item       cpl_expect[$];
+  axi_item       axi_queue[$];
+
+  bit            measuring;
+  bit            stall_mode;
+  int            stall_end;
+  bit            skew_cpl_hold;
+  bit            reset_probe;
+
+  // run totals
+  int            total_results;
+  int            total_hits;
+  int            total_open_windows;
+  int            total_middles;
+  int            total_completions;
+  int            total_refused;
+  int            total_registers;
+  int            total_resets;
+  int            targets_missed;
+  int            total_held;
+
+  function automatic bit relaxed();
+    return measuring || always_ready || stall_mode;
+  endfunction
+
+  function automatic int pick_gap();
+    if (relaxed()) return 0;
+    return ($urandom % 100 < GapPercent) ? 1 + $urandom % 4 : 0;
+  endfunction
+
+  // a short random ready pattern with an occasional long stall, per port
+  int ready_hold[4];
+  function automatic logic pick_ready(int port);
+    if (relaxed()) return 1'b1;
+    if (ready_hold[port] > 0) begin
+      ready_hold[port]--;
+      return 1'b0;
+    end
+    if ($urandom % 100 < 2) begin
+      ready_hold[port] = 5 + $urandom % 30;
+      return 1'b0;
+    end
+    return ($urandom % 100) < ReadyPercent;
+  endfunction
+
+  function automatic string quiet_image();
+    return $sformatf({"ready or valid high in reset: lookup_tready %b cmd_tready %b awready %b wready %b arready %b",
+                      " result_tvalid %b cpl_tvalid %b bvalid %b rvalid %b"}, lookup_tready, cmd_tready, awready, wready,
+                     arready, result_tvalid, cpl_tvalid, bvalid, rvalid);
+  endfunction
+
+  function automatic string where(int line);
+    return $sformatf("%s case line %0d, cycle %0d", test_name, line, now);
+  endfunction
+
+  // lookup driver
+  lookup_item lookup_cur;
+  int         lookup_wait;
+  int         lookup_epoch;
+  always @(posedge clk) begin
+    automatic bit moved = lookup_tvalid && lookup_tready;
+    if (lookup_epoch != epoch) begin
+      lookup_epoch = epoch;
+      lookup_cur = null;
+      lookup_wait = 0;
+      moved = 1'b1;
+    end else if (moved) begin
+      lookup_cur = null;
+      lookup_wait = pick_gap();
+    end
+    if (lookup_tvalid && !moved) begin
+      // held until the transfer
+    end else if (lookup_wait > 0 && !relaxed()) begin
+      lookup_wait--;
+      lookup_tvalid <= 1'b0;
+    end else if (lookup_queue.size() != 0) begin
+      lookup_cur = lookup_queue.pop_front();
+      lookup_inflight.push_back(lookup_cur);
+      lookup_tvalid <= 1'b1;
+      lookup_tdata <= lookup_cur.fv;
+      lookup_tuser <= {lookup_cur.profile, lookup_cur.tag};
+    end else begin
+      lookup_tvalid <= 1'b0;
+    end
+  end
+
+  // command driver
+  cmd_item cmd_cur;
+  int      cmd_beat;
+  int      cmd_wait;
+  int      cmd_epoch;
+  always @(posedge clk) begin
+    automatic bit moved = cmd_tvalid && cmd_tready;
+    if (cmd_epoch != epoch) begin
+      cmd_epoch = epoch;
+      cmd_cur = null;
+      cmd_wait = 0;
+      moved = 1'b1;
+    end else if (moved) begin
+      cmd_beat++;
+      if (cmd_beat == cmd_cur.beats.size()) cmd_cur = null;
+      cmd_wait = (cmd_cur != null && cmd_cur.gate >= 0) ? 0 : pick_gap();
+    end
+    if (cmd_tvalid && !moved) begin
+      // held until the transfer
+    end else begin
+      if (cmd_cur == null && cmd_queue.size() != 0 && cmd_queue[0].gate >= 0) begin
+        if (now >= cmd_queue[0].gate) begin
+          cmd_cur = cmd_queue.pop_front();
+          cmd_beat = 0;
+          cmd_wait = 0;
+          cpl_expect.push_back(cmd_cur);
+        end
+      end else if (cmd_wait > 0 && !relaxed()) begin
+        cmd_wait--;
+      end else if (cmd_cur == null && cmd_queue.size() != 0) begin
+        cmd_cur = cmd_queue.pop_front();
+        cmd_beat = 0;
+        cpl_expect.push_back(cmd_cur);
+      end
+      if (cmd_cur != null && (cmd_wait == 0 || relaxed())) begin
+        cmd_tvalid <= 1'b1;
+        cmd_tdata <= cmd_cur.beats[cmd_beat];
+        cmd_tlast <= cmd_beat == cmd_cur.beats.size() - 1;
+      end else begin
+        cmd_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // register driver in file order. A write may be offered while the response of the previous write
+  // waits, and a read while the previous read's response waits, so that the block is seen to hold them.
+  axi_item writes[$];
+  axi_item reads[$];
+  axi_item write_offer;
+  axi_item read_offer;
+  int      aw_wait;
+  int      w_wait;
+  int      axi_wait;
+  int      axi_epoch;
+
+  function automatic bit registers_idle();
+    return writes.size() == 0 && reads.size() == 0;
+  endfunction
+
+  always @(posedge clk) begin
+    automatic bit aw_moved = awvalid && awready;
+    automatic bit w_moved = wvalid && wready;
+    automatic bit b_moved = bvalid && bready;
+    automatic bit ar_moved = arvalid && arready;
+    automatic bit r_moved = rvalid && rready;
+    if (axi_epoch != epoch) begin
+      axi_epoch = epoch;
+      writes.delete();
+      reads.delete();
+      write_offer = null;
+      read_offer = null;
+      axi_wait = 0;
+      awvalid <= 1'b0;
+      wvalid <= 1'b0;
+      arvalid <= 1'b0;
+      aw_moved = 1'b0;
+      w_moved = 1'b0;
+      b_moved = 1'b0;
+      ar_moved = 1'b0;
+      r_moved = 1'b0;
+    end
+
+    // responses
+    if (b_moved) begin
+      if (writes.size() == 0 || writes[0] == write_offer) $fatal(1, "%s: write response without a write", where(0));
+      if (bresp !== writes[0].resp)
+        $fatal(1, "%s: cfg %03h %08h: bresp %0d, expected %0d", where(writes[0].line), writes[0].addr, writes[0].data,
+               bresp, writes[0].resp);
+      void'(writes.pop_front());
+      total_registers++;
+      axi_wait = pick_gap();
+    end
+    if (r_moved) begin
+      if (reads.size() == 0 || reads[0] == read_offer) $fatal(1, "%s: read response without a read", where(0));
+      if (rdata !== reads[0].data || rresp !== reads[0].resp)
+        $fatal(1, "%s: rd %03h: rdata %08h rresp %0d, expected %08h %0d", where(reads[0].line), reads[0].addr, rdata,
+               rresp, reads[0].data, reads[0].resp);
+      void'(reads.pop_front());
+      total_registers++;
+      axi_wait = pick_gap();
+    end
+
+    // address and data channels
+    if (aw_moved) begin
+      awvalid <= 1'b0;
+      aw_wait = -2;
+    end
+    if (w_moved) begin
+      wvalid <= 1'b0;
+      w_wait = -2;
+    end
+    if (ar_moved) begin
+      arvalid <= 1'b0;
+      read_offer = null;
+    end
+    if (write_offer != null && aw_wait == -2 && w_wait == -2) write_offer = null;
+    if (write_offer != null && !awvalid && aw_wait >= 0) begin
+      if (aw_wait == 0) begin
+        awvalid <= 1'b1;
+        aw_wait = -1;
+      end else aw_wait--;
+    end
+    if (write_offer != null && !wvalid && w_wait >= 0) begin
+      if (w_wait == 0) begin
+        wvalid <= 1'b1;
+        w_wait = -1;
+      end else w_wait--;
+    end
+
+    // next access
+    if (write_offer == null && read_offer == null && axi_queue.size() != 0) begin
+      automatic axi_item head = axi_queue[0];
+      automatic bit plain = head.gate < 0 && !head.after_cpl && !head.prompt && !head.together;
+      automatic bit early = plain && !relaxed() && $urandom % 100 < 30 &&
+                            (head.write ? writes.size() == 1 && reads.size() == 0 : reads.size() == 1 && writes.size() == 0);
+      automatic bit start = 1'b0;
+      if (!registers_idle() && !early) begin
+        // wait for the responses
+      end else if (head.after_cpl) begin
+        if (head.gate < 0 && skew_cpl_hold && cpl_tvalid) head.gate = now + head.skew;
+        start = head.gate >= 0 && now >= head.gate;
+      end else if (head.gate >= 0) begin
+        start = now >= head.gate;
+      end else if (axi_wait > 0 && !relaxed() && !head.prompt) begin
+        axi_wait--;
+      end else begin
+        start = 1'b1;
+      end
+      while (start) begin
+        automatic axi_item item = axi_queue.pop_front();
+        automatic bit exact = item.gate >= 0 || item.prompt || relaxed();
+        if (item.write) begin
+          writes.push_back(item);
+          write_offer = item;
+          awaddr <= item.addr;
+          wdata <= item.data;
+          wstrb <= item.strb;
+          aw_wait = exact ? 0 : $urandom % 3;
+          w_wait = exact ? 0 : $urandom % 3;
+          if (aw_wait == 0) begin
+            awvalid <= 1'b1;
+            aw_wait = -1;
+          end
+          if (w_wait == 0) begin
+            wvalid <= 1'b1;
+            w_wait = -1;
+          end
+        end else begin
+          reads.push_back(item);
+          read_offer = item;
+          araddr <= item.addr;
+          arvalid <= 1'b1;
+        end
+        start = item.together && axi_queue.size() != 0 && axi_queue[0].write != item.write;
+      end
+    end
+  end
+
+  // ready drivers
+  always @(posedge clk) begin
+    if (in_reset) result_tready <= 1'b1;
+    else if (stall_mode && now < stall_end) result_tready <= 1'b0;
+    else result_tready <= pick_ready(0);
+
+    if (in_reset) cpl_tready <= 1'b1;
+    else if (skew_cpl_hold) begin
+      if (cpl_tvalid && cpl_tready) begin
+        skew_cpl_hold = 1'b0;
+        cpl_tready <= 1'b1;
+      end else cpl_tready <= cpl_tvalid;
+    end else cpl_tready <= pick_ready(1);
+
+    bready <= in_reset || writes.size() == 0 || writes[0].gate >= 0 || writes[0].after_cpl ? 1'b1 : pick_ready(2);
+    rready <= in_reset ? 1'b1 : pick_ready(3);
+  end
+
+  // monitor and scoreboard
+  int  hdr_count;
+  int  cpl_offered;
+  bit  cpl_counted;
+  int  cmds_in_progress;
+  bit  in_packet;
+  int  last_rank;
+  int  last_result_move = -1000;
+  int  last_write_slot = -1000;
+  bit  b_pending;
+  bit  r_pending;
+  int  r_due;
+  int  quiet;
+  bit  was_in_reset = 1'b1;
+  int  last_hdr_move;
+  int  last_write_move;
+  int  last_cpl_move;
+  int  occupancy;
+
+
+  // measurement window
+  int  window_start;
+  int  window_cmds;
+  int  window_cmds_done;
+  int  window_offer_cycles;
+  int  window_accepts;
+  int  window_latency_max;
+  int  window_results;
+  int  window_ok;
+  int  window_refused;
+  int  window_writes;
+  int  window_last_cpl;
+  int  window_occ_min;
+  int  window_occ_max;
+  real window_occ_sum;
+  int  window_cycles;
+  int  stall_latency_max;
+  int  stall_results;
+
+  // pick the lowest rank in the lookup's window, never below the rank of the previous result
+  function automatic void check_result(pending_lookup p, logic [127:0] seen);
+    logic [127:0] allowed[$];
+    int chosen = -1;
+    int first = 2 * p.lo > last_rank ? 2 * p.lo : last_rank;
+    for (int rank = first; rank <= 2 * p.hi && chosen < 0; rank++) begin
+      p.item.step.at_rank(rank, allowed);
+      foreach (allowed[k]) begin
+        logic [127:0] e = allowed[k];
+        if (p.item.streamed) e[95:64] = p.item.tag;
+        if (e === seen) chosen = rank;
+      end
+    end
+    if (chosen < 0)
+      $fatal(1, "%s: result %032h of lookup tag %08h accepted in cycle %0d, versions %0d to %0d (rank not below %0d), expected%s",
+             where(p.item.line), seen, p.item.tag, p.accepted, p.lo, p.hi, last_rank, p.item.step.image());
+    last_rank = chosen;
+    total_results++;
+    if (seen[127]) total_hits++;
+    if (p.lo != p.hi) total_open_windows++;
+    if (chosen % 2 != 0) total_middles++;
+  endfunction
+
+  always @(posedge clk) begin
+    automatic bit lookup_moved = lookup_tvalid && lookup_tready;
+    automatic bit result_moved = result_tvalid && result_tready;
+    automatic bit cmd_moved = cmd_tvalid && cmd_tready;
+    automatic bit cpl_moved = cpl_tvalid && cpl_tready;
+    automatic bit aw_moved = awvalid && awready;
+    automatic bit w_moved = wvalid && wready;
+    automatic bit b_moved = bvalid && bready;
+    automatic bit ar_moved = arvalid && arready;
+    automatic bit r_moved = rvalid && rready;
+    automatic bit first_after = was_in_reset && !in_reset;
+    automatic bit busy;
+    was_in_reset = in_reset;
+    if (verbose) begin
+      if (lookup_moved) $display("%0d lookup %09h", now, lookup_tuser);
+      if (result_moved) $display("%0d result %032h", now, result_tdata);
+      if (cmd_moved) $display("%0d cmd %032h%s", now, cmd_tdata, cmd_tlast ? " last" : "");
+      if (cpl_moved) $display("%0d cpl %032h", now, cpl_tdata);
+      if (aw_moved) $display("%0d write %03h %08h", now, awaddr, wdata);
+      if (b_moved) $display("%0d bresp %0d", now, bresp);
+      if (ar_moved) $display("%0d read %03h", now, araddr);
+      if (r_moved) $display("%0d rdata %08h %0d", now, rdata, rresp);
+    end
+
+    if (in_reset) begin
+      if (started && (lookup_tready || cmd_tready || awready || wready || arready || result_tvalid || cpl_tvalid || bvalid || rvalid))
+        $fatal(1, "%s: %s", where(0), quiet_image());
+    end else begin
+      // first cycle after a reset in traffic
+      if (first_after && reset_probe) begin
+        reset_probe = 1'b0;
+        if (!lookup_moved) $fatal(1, "%s: lookup not offered and taken in the first cycle after reset", where(0));
+        if (!cmd_moved) $fatal(1, "%s: command not offered and taken in the first cycle after reset", where(0));
+        if (!(aw_moved && w_moved)) $fatal(1, "%s: write not offered and taken in the first cycle after reset", where(0));
+        if (!ar_moved) $fatal(1, "%s: read not offered and taken in the first cycle after reset", where(0));
+      end
+
+      // lookup acceptance
+      if (outstanding.size() >= OutstandingLimit && lookup_tready)
+        $fatal(1, "%s: lookup_tready high with %0d lookups outstanding", where(0), outstanding.size());
+      if (outstanding.size() < OutstandingLimit && !lookup_tready) begin
+        if (cmds_in_progress == 0)
+          $fatal(1, "%s: lookup_tready low with %0d outstanding and no command in progress", where(0), outstanding.size());
+        if (now - last_write_slot < WRITE_SPACING)
+          $fatal(1, "%s: entry write cycles %0d and %0d closer than %0d", where(0), last_write_slot, now, WRITE_SPACING);
+        last_write_slot = now;
+      end
+
+      // result timing
+      if (outstanding.size() != 0) begin
+        automatic int due = outstanding[0].accepted + LOOKUP_LATENCY;
+        if (last_result_move + 1 > due) due = last_result_move + 1;
+        if (now < due && result_tvalid)
+          $fatal(1, "%s: result offered in cycle %0d, due in cycle %0d", where(outstanding[0].item.line), now, due);
+        if (now >= due && !result_tvalid)
+          $fatal(1, "%s: result not offered in cycle %0d, due in cycle %0d", where(outstanding[0].item.line), now, due);
+      end else if (result_tvalid) begin
+        $fatal(1, "%s: result offered with no lookup outstanding", where(0));
+      end
+
+      // completions first offered
+      if (cpl_tvalid && !cpl_counted) begin
+        cpl_offered++;
+        cpl_counted = 1'b1;
+      end
+      if (cpl_tvalid && !cpl_tlast) $fatal(1, "%s: cpl_tlast low on a completion", where(0));
+
+      // results
+      if (result_moved && outstanding.size() != 0) begin
+        automatic pending_lookup p = outstanding.pop_front();
+        automatic int latency = now - p.accepted;
+        check_result(p, result_tdata);
+        last_result_move = now;
+        if (p.in_window) begin
+          window_results++;
+          if (latency > window_latency_max) window_latency_max = latency;
+        end
+        if (p.after_stall) begin
+          stall_results++;
+          if (latency > stall_latency_max) stall_latency_max = latency;
+        end
+      end
+
+      // lookups
+      if (lookup_moved) begin
+        automatic pending_lookup p = new();
+        if (lookup_inflight.size() == 0) $fatal(1, "%s: lookup transfer with nothing offered", where(0));
+        p.item = lookup_inflight.pop_front();
+        if (lookup_tuser !== {p.item.profile, p.item.tag} || lookup_tdata !== p.item.fv)
+          $fatal(1, "%s: lookup payload differs from the offered lookup", where(p.item.line));
+        p.accepted = now;
+        p.lo = cpl_offered;
+        p.hi = hdr_count;
+        p.in_window = measuring;
+        p.after_stall = stall_mode && now > stall_end;
+        outstanding.push_back(p);
+      end
+
+      // commands
+      if (cmd_moved) begin
+        if (!in_packet) begin
+          if (cmds_in_progress >= CommandLimit)
+            $fatal(1, "%s: header taken with %0d commands in progress", where(0), cmds_in_progress);
+          hdr_count++;
+          cmds_in_progress++;
+          last_hdr_move = now;
+        end
+        in_packet = !cmd_tlast;
+      end
+
+      // completions
+      if (cpl_moved) begin
+        automatic cmd_item c;
+        if (cpl_expect.size() == 0) $fatal(1, "%s: completion with no command", where(0));
+        c = cpl_expect.pop_front();
+        if (cpl_tdata !== c.cpl) $fatal(1, "%s: completion %032h, expected %032h", where(c.line), cpl_tdata, c.cpl);
+        cmds_in_progress--;
+        cpl_counted = 1'b0;
+        total_completions++;
+        if (cpl_tdata[7:4] != 4'(ST_OK)) total_refused++;
+        last_cpl_move = now;
+        if (cpl_tdata[7:4] == 4'(ST_OK)) begin
+          if (cpl_tdata[3:0] == 4'(OP_INSERT)) occupancy += int'(cpl_tdata[47:32]);
+          if (cpl_tdata[3:0] == 4'(OP_DELETE)) occupancy -= int'(cpl_tdata[47:32]);
+        end
+        if (measuring) begin
+          window_cmds_done++;
+          window_last_cpl = now;
+          if (cpl_tdata[7:4] == 4'(ST_OK)) window_ok++;
+          else window_refused++;
+          if (cpl_tdata[7:4] == 4'(ST_OK) && cpl_tdata[3:0] == 4'(OP_INSERT))
+            window_writes += int'(cpl_tdata[47:32]) + int'(cpl_tdata[63:48]);
+        end
+      end
+
+      // register port
+      if (aw_moved != w_moved) $fatal(1, "%s: awready and wready not together", where(0));
+      if (awvalid && wvalid && !b_pending && !aw_moved)
+        $fatal(1, "%s: write offered with no response waiting but not taken", where(0));
+      if (bvalid && !b_pending) $fatal(1, "%s: write response with no write taken", where(0));
+      if ((awvalid && wvalid && b_pending) || (arvalid && r_pending)) total_held++;
+      if (aw_moved && b_pending) $fatal(1, "%s: write taken while the previous write's response waits", where(0));
+      if (ar_moved && r_pending) $fatal(1, "%s: read taken while the previous read's response waits", where(0));
+      if (aw_moved) begin
+        b_pending = 1'b1;
+        last_write_move = now;
+      end
+      if (b_moved) b_pending = 1'b0;
+      if (arvalid && !r_pending && !ar_moved) $fatal(1, "%s: read offered with no response waiting but not taken", where(0));
+      if (rvalid && !r_pending) $fatal(1, "%s: read response with no read taken", where(0));
+      if (r_pending && now == r_due && !rvalid) $fatal(1, "%s: read response not offered in the cycle after the read", where(0));
+      if (ar_moved) begin
+        r_pending = 1'b1;
+        r_due = now + 1;
+      end
+      if (r_moved) r_pending = 1'b0;
+
+      // window statistics
+      if (measuring) begin
+        window_cycles++;
+        window_occ_sum += occupancy;
+        if (occupancy < window_occ_min) window_occ_min = occupancy;
+        if (occupancy > window_occ_max) window_occ_max = occupancy;
+        if (lookup_tvalid && (window_cmds == 0 || window_cmds_done < window_cmds)) begin
+          window_offer_cycles++;
+          if (lookup_moved) window_accepts++;
+        end
+      end
+    end
+
+    // watchdog
+    busy = lookup_queue.size() != 0 || outstanding.size() != 0 || lookup_inflight.size() != 0 || cmd_queue.size() != 0 ||
+           cpl_expect.size() != 0 || axi_queue.size() != 0 || !registers_idle();
+    if (lookup_moved || result_moved || cmd_moved || cpl_moved || aw_moved || b_moved || ar_moved || r_moved || !busy) quiet = 0;
+    else quiet++;
+    if (quiet > WatchdogCycles) $fatal(1, "%s: watchdog, no transfer for %0d cycles", where(0), quiet);
+    if (now > cycle_limit) $fatal(1, "%s: watchdog, run longer than %0d cycles", where(0), cycle_limit);
+  end
+
+  // handshake stability
+  a_lookup_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    lookup_tvalid && !lookup_tready |=> lookup_tvalid && $stable(lookup_tdata) && $stable(lookup_tuser))
+  else $fatal(1, "lookup payload changed before its transfer");
+  a_result_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    result_tvalid && !result_tready |=> result_tvalid && $stable(result_tdata))
+  else $fatal(1, "result dropped or changed before its transfer");
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(cmd_tdata) && $stable(cmd_tlast))
+  else $fatal(1, "command beat changed before its transfer");
+  a_cpl_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    cpl_tvalid && !cpl_tready |=> cpl_tvalid && $stable(cpl_tdata) && $stable(cpl_tlast))
+  else $fatal(1, "completion dropped or changed before its transfer");
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (in_reset) awvalid && !awready |=> awvalid && $stable(awaddr))
+  else $fatal(1, "write address changed before its transfer");
+  a_w_held :
+  assert property (@(posedge clk) disable iff (in_reset) wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb))
+  else $fatal(1, "write data changed before its transfer");
+  a_b_held :
+  assert property (@(posedge clk) disable iff (in_reset) bvalid && !bready |=> bvalid && $stable(bresp))
+  else $fatal(1, "write response dropped or changed before its transfer");
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (in_reset) arvalid && !arready |=> arvalid && $stable(araddr))
+  else $fatal(1, "read address changed before its transfer");
+  a_r_held :
+  assert property (@(posedge clk) disable iff (in_reset) rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp))
+  else $fatal(1, "read response dropped or changed before its transfer");
+
+  // quiet in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset && started |->
+    !(lookup_tready || cmd_tready || awready || wready || arready || result_tvalid || cpl_tvalid || bvalid || rvalid))
+  else $fatal(1, "%s", quiet_image());
+
+  // sequencing
+  function automatic bit drained();
+    return !in_reset && lookup_queue.size() == 0 && lookup_inflight.size() == 0 && outstanding.size() == 0 &&
+           cmd_queue.size() == 0 && cmd_cur == null && cpl_expect.size() == 0 && axi_queue.size() == 0 &&
+           registers_idle();
+  endfunction
+
+  function automatic bit ports_quiet();
+    return !in_reset && cmd_queue.size() == 0 && cmd_cur == null && cpl_expect.size() == 0 && axi_queue.size() == 0 &&
+           registers_idle();
+  endfunction
+
+  task automatic wait_drained();
+    while (!drained()) @(negedge clk);
+  endtask
+
+  function automatic void open_window();
+    measuring = 1'b1;
+    window_start = now;
+    window_cmds = 0;
+    window_cmds_done = 0;
+    window_offer_cycles = 0;
+    window_accepts = 0;
+    window_latency_max = 0;
+    window_results = 0;
+    window_ok = 0;
+    window_refused = 0;
+    window_writes = 0;
+    window_last_cpl = now;
+    window_occ_min = occupancy;
+    window_occ_max = occupancy;
+    window_occ_sum = 0;
+    window_cycles = 0;
+  endfunction
+
+  function automatic void close_window(string name);
+    bit missed = 1'b0;
+    measuring = 1'b0;
+    if (window_results == 0 && window_cmds == 0) $fatal(1, "%s: measurement %s saw no traffic", where(0), name);
+    if (window_results != 0) begin
+      automatic real rate = window_offer_cycles == 0 ? 0.0 : real'(window_accepts) / real'(window_offer_cycles);
+      $display("measure lookup_rate %0.4f target %0.4f (make test-%s)", rate, LookupRateTarget, test_name);
+      $display("measure latency_max %0d target %0d (make test-%s)", window_latency_max, LatencyTarget, test_name);
+      if (window_offer_cycles == 0 || rate < LookupRateTarget) missed = 1'b1;
+      if (window_latency_max > LatencyTarget) missed = 1'b1;
+    end
+    if (window_cmds != 0) begin
+      automatic int span = window_last_cpl - window_start;
+      automatic real rate = span <= 0 ? 0.0 : real'(window_ok) * ClockHz / real'(span);
+      $display("measure command_rate %0.3e target %0.0e (make test-%s)", rate, CommandRateTarget, test_name);
+      $display("measure commands ok %0d refused %0d over %0d cycles (make test-%s)", window_ok, window_refused, span,
+               test_name);
+      $display("measure entry_writes %0d, %0.1f cycles each (make test-%s)", window_writes,
+               window_writes == 0 ? 0.0 : real'(span) / real'(window_writes), test_name);
+      $display("measure occupancy min %0d mean %0.1f max %0d entries (make test-%s)", window_occ_min,
+               window_cycles == 0 ? 0.0 : window_occ_sum / window_cycles, window_occ_max, test_name);
+      if (rate < CommandRateTarget) missed = 1'b1;
+    end
+    // the run goes on so that every later check is still made, and fails at its end
+    if (missed) begin
+      $display("measure %s missed a target (make test-%s)", name, test_name);
+      targets_missed++;
+    end
+  endfunction
+
+  function automatic void flush(int base);
+    epoch++;
+    lookup_queue.delete();
+    lookup_inflight.delete();
+    outstanding.delete();
+    cmd_queue.delete();
+    cpl_expect.delete();
+    axi_queue.delete();
+    hdr_count = base;
+    cpl_offered = base;
+    last_rank = 2 * base;
+    cpl_counted = 1'b0;
+    cmds_in_progress = 0;
+    in_packet = 1'b0;
+    b_pending = 1'b0;
+    r_pending = 1'b0;
+    last_result_move = -1000;
+    last_write_slot = -1000;
+    occupancy = 0;
+    stall_mode = 1'b0;
+    skew_cpl_hold = 1'b0;
+  endfunction
+
+  function automatic cmd_item make_cmd(case_record r);
+    cmd_item c = new();
+    c.beats = r.beats;
+    c.cpl = r.cpl;
+    c.line = r.line;
+    return c;
+  endfunction
+
+  function automatic axi_item make_axi(case_record r);
+    axi_item a = new();
+    a.write = r.kind == REC_CFG;
+    a.addr = r.addr;
+    a.data = r.data;
+    a.strb = r.strb;
+    a.resp = r.resp;
+    a.line = r.line;
+    return a;
+  endfunction
+
+  initial begin
+    static string path;
+    static int seed = 1;
+    static int commands = 0;
+    static int next_tag = 0;
+    static int key_ids[$];
+    static bit after_reset = 1'b0;
+    static bit first_lookup = 1'b0;
+    static bit first_cmd = 1'b0;
+    static axi_item first_axi;
+    static int axi_after_reset = 0;
+    static string window_name = "";
+    static bit finished = 1'b0;
+
+    void'($value$plusargs("name=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    always_ready = $test$plusargs("always_ready");
+    verbose = $test$plusargs("verbose");
+    void'($value$plusargs("cycle_limit=%d", cycle_limit));
+    void'($urandom(seed));
+    if (!$value$plusargs("case=%s", path)) $fatal(1, "%s: no +case=<file>", test_name);
+    cases = new();
+    if (!cases.load(path)) $fatal(1, "%s: %s: %s", test_name, path, cases.error);
+    foreach (cases.pool[id]) key_ids.push_back(id);
+
+    // a falling edge at the start so that every asynchronous reset sees it
+    #1 rst_ni = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_ni = 1'b1;
+    while (in_reset) @(negedge clk);
+
+    for (int i = 0; i < cases.records.size(); i++) begin
+      automatic case_record r = cases.records[i];
+      case (r.kind)
+        REC_CFG, REC_RD: begin
+          automatic axi_item a = make_axi(r);
+          if (after_reset) begin
+            axi_after_reset++;
+            if (axi_after_reset == 1) begin
+              a.prompt = 1'b1;
+              first_axi = a;
+            end else if (axi_after_reset == 2 && first_axi.write != a.write) begin
+              a.prompt = 1'b1;
+              first_axi.together = 1'b1;
+            end
+          end
+          axi_queue.push_back(a);
+        end
+        REC_CMD: begin
+          commands++;
+          if (measuring) window_cmds++;
+          cmd_queue.push_back(make_cmd(r));
+          first_cmd = 1'b1;
+        end
+        REC_LKP: begin
+          automatic lookup_item l = new();
+          l.profile = r.profile;
+          l.tag = r.tag;
+          l.fv = r.fv;
+          l.step = r.step;
+          l.line = r.line;
+          lookup_queue.push_back(l);
+          first_lookup = 1'b1;
+        end
+        REC_STREAM: begin
+          for (int n = 0; n < r.count; n++) begin
+            automatic lookup_item l = new();
+            automatic pool_key k = cases.pool[key_ids[$urandom % key_ids.size()]];
+            l.profile = k.profile;
+            l.tag = 32'(next_tag++);
+            l.fv = k.fv;
+            l.step = k.step;
+            l.streamed = 1'b1;
+            l.line = r.line;
+            lookup_queue.push_back(l);
+          end
+          first_lookup = 1'b1;
+        end
+        REC_SYNC: begin
+          wait_drained();
+          if (after_reset && (!first_lookup || !first_cmd || axi_after_reset < 2 || !first_axi.together))
+            $fatal(1, "%s: a reset record needs a lookup, a command, a write and a read after it", where(r.line));
+          after_reset = 1'b0;
+          if (measuring) close_window(window_name);
+          if (stall_mode) begin
+            $display("measure latency_after_stall %0d target %0d over %0d results (make test-%s)", stall_latency_max,
+                     LOOKUP_LATENCY, stall_results, test_name);
+            if (stall_results == 0 || stall_latency_max != LOOKUP_LATENCY)
+              $fatal(1, "%s: latency after the stall is not %0d", where(r.line), LOOKUP_LATENCY);
+            stall_mode = 1'b0;
+          end
+        end
+        REC_IDLE: repeat (r.count) @(negedge clk);
+        REC_RESET: begin
+          while (lookup_queue.size() != 0 || cmd_queue.size() != 0 || axi_queue.size() != 0 || in_reset)
+            @(negedge clk);
+          if (measuring) $fatal(1, "%s: reset inside a measurement", where(r.line));
+          // the reset takes a version of its own, after the commands before it
+          rst_ni = 1'b0;
+          commands++;
+          total_resets++;
+          flush(commands);
+          reset_probe = 1'b1;
+          after_reset = 1'b1;
+          first_lookup = 1'b0;
+          first_cmd = 1'b0;
+          axi_after_reset = 0;
+          #1;
+          if (lookup_tready || cmd_tready || awready || wready || arready || result_tvalid || cpl_tvalid || bvalid || rvalid)
+            $fatal(1, "%s: right after rst_ni is asserted, %s", where(r.line), quiet_image());
+          fork
+            begin
+              repeat (r.count) @(negedge clk);
+              rst_ni = 1'b1;
+            end
+          join_none
+        end
+        REC_MEASURE: begin
+          if (measuring) $fatal(1, "%s: measurement %s opened inside %s", where(r.line), r.name, window_name);
+          window_name = r.name;
+          open_window();
+        end
+        REC_SKEW: begin
+          automatic case_record pair[$];
+          automatic cmd_item c;
+          automatic axi_item a;
+          automatic int gate;
+          for (int j = i + 1; j < cases.records.size() && pair.size() < 2; j++) pair.push_back(cases.records[j]);
+          if (pair.size() != 2 || pair[0].kind != REC_CMD || pair[1].kind != REC_CFG)
+            $fatal(1, "%s: skew must be followed by a cmd and a cfg record", where(r.line));
+          while (!ports_quiet()) @(negedge clk);
+          c = make_cmd(pair[0]);
+          a = make_axi(pair[1]);
+          gate = now + 2;
+          if (r.name == "cpl") begin
+            c.gate = gate;
+            a.after_cpl = 1'b1;
+            a.skew = r.count;
+            skew_cpl_hold = 1'b1;
+          end else if (r.count >= 0) begin
+            c.gate = gate;
+            a.gate = gate + r.count;
+          end else begin
+            a.gate = gate;
+            c.gate = gate - r.count;
+          end
+          commands++;
+          if (measuring) window_cmds++;
+          cmd_queue.push_back(c);
+          axi_queue.push_back(a);
+          while (!ports_quiet()) @(negedge clk);
+          if (r.name == "cpl" && last_write_move - last_cpl_move != r.count)
+            $fatal(1, "%s: write taken %0d cycles after the completion, %0d wanted", where(r.line),
+                   last_write_move - last_cpl_move, r.count);
+          if (r.name == "hdr" && last_write_move - last_hdr_move != r.count)
+            $fatal(1, "%s: write taken %0d cycles after the header, %0d wanted", where(r.line),
+                   last_write_move - last_hdr_move, r.count);
+        end
+        REC_STALL: begin
+          stall_mode = 1'b1;
+          stall_end = now + r.count;
+          stall_results = 0;
+          stall_latency_max = 0;
+        end
+        REC_END: begin
+          wait_drained();
+          if (measuring) $fatal(1, "%s: measurement %s not closed by a sync", where(r.line), window_name);
+          if (after_reset) $fatal(1, "%s: reset record not followed by a sync", where(r.line));
+          finished = 1'b1;
+          break;
+        end
+        default: $fatal(1, "%s: unexpected record", where(r.line));
+      endcase
+      // the pair after a skew record has been sent already
+      if (r.kind == REC_SKEW) i += 2;
+    end
+    if (!finished) $fatal(1, "%s: case file ended without an end record", test_name);
+    $display("checked %0d results, %0d hits, %0d with a command in flight, %0d between the commits of one command",
+             total_results, total_hits, total_open_windows, total_middles);
+    $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
+             total_completions, total_refused, total_registers, total_held, total_resets);
+    if (targets_missed != 0)
+      $fatal(1, "%s: every check passed, but %0d measurement windows missed a target", test_name, targets_missed);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset churn
+TOP_TESTS := $(addprefix top_,$(TOP_CASES))
+TESTS += $(TOP_TESTS)
+
+TOP_DIR = $(BUILD)/top
+TOP_SIM = $(TOP_DIR)/obj/ila_top_tb
+TOP_GEN := dv/model/ila_cases.py
+TOP_SOURCES := $(filter-out +%,$(shell cat $(RTL_F) $(MODEL_F))) dv/top/ila_case_pkg.sv dv/top/ila_top_tb.sv
+
+# testbench seeds for gaps and backpressure, one per test
+TOP_SEED_ranges := 11
+TOP_SEED_fields := 12
+TOP_SEED_status := 13
+TOP_SEED_profile := 14
+TOP_SEED_back2back := 15
+TOP_SEED_delete_chain := 16
+TOP_SEED_r5_write := 17
+TOP_SEED_reset := 18
+TOP_SEED_stall := 19
+TOP_SEED_write_offset := 20
+TOP_SEED_churn := 21
+
+# measuring tests run with every ready held high
+TOP_ARGS_stall := +always_ready
+TOP_ARGS_churn := +always_ready
+
+$(TOP_SIM): $(TOP_SOURCES)
+	@mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \
+		dv/top/ila_case_pkg.sv dv/top/ila_top_tb.sv --top-module ila_top_tb --Mdir $(TOP_DIR)/obj -o ila_top_tb
+
+.PHONY: $(addprefix test-,$(TOP_TESTS))
+$(addprefix test-,$(TOP_TESTS)): test-top_%: $(TOP_SIM)
+	@mkdir -p $(TOP_DIR)
+	$(PYTHON) $(TOP_GEN) $* -o $(TOP_DIR)/top_$*.case > $(TOP_DIR)/top_$*.rules
+	@$(TOP_SIM) +case=$(TOP_DIR)/top_$*.case +name=top_$* +seed=$(TOP_SEED_$*) $(TOP_ARGS_$*) \
+		+verilator+seed+$(TOP_SEED_$*) +verilator+rand+reset+2 > $(TOP_DIR)/top_$*.log 2>&1; \
+		status=$$?; grep '^measure' $(TOP_DIR)/top_$*.log; \
+		if [ $$status -ne 0 ] || ! grep -qx 'PASS top_$*' $(TOP_DIR)/top_$*.log; then \
+			tail -n 20 $(TOP_DIR)/top_$*.log; echo "FAIL top_$*"; exit 1; fi
+	@echo "PASS top_$*"
