@@ -20,7 +20,9 @@ rtl/ila_rule_expander_buffer.sv
 rtl/ila_rule_expander_emit.sv
 rtl/ila_rule_expander.sv
 rtl/ila_update_engine_map.sv
-rtl/ila_update_engine_walk.sv
+rtl/ila_update_engine_links.sv
+rtl/ila_update_engine_plan.sv
+rtl/ila_update_engine_move.sv
 rtl/ila_update_engine_space.sv
 rtl/ila_update_engine.sv
 rtl/ila_top.sv

@@ -51,35 +51,14 @@ module ila_update_engine
   logic prev_found_q;
   logic [RULE_W-1:0] prev_rule_q;
   logic [SPAN_W-1:0] gap_lo_q;
-  logic [ENTRY_W-1:0] next_base_q;
-  logic [SPAN_W-1:0] gap_q;
-  logic [SPAN_W-1:0] short_q;
-  logic [SPAN_W-1:0] up_take_q;
-  logic [SPAN_W-1:0] down_take_q;
-  logic [SPAN_W-1:0] place_q;
+  logic [SPAN_W-1:0] gap_end;
 
-
-  // chain of blocks
-  logic chain_up_q;
-  logic [ENTRY_W-1:0] far_q;
-  logic [SPAN_W-1:0] target_q;
-  logic [RULE_W-1:0] block_rule_q;
-  logic [SPAN_W-1:0] block_base_q;
-  logic [SPAN_W-1:0] block_count_q;
-  logic [SPAN_W-1:0] block_new_q;
-  logic [SPAN_W-1:0] block_shift_q;
-  logic [SPAN_W-1:0] copy_src_q;
-  logic [SPAN_W-1:0] copy_dst_q;
-  logic [SPAN_W-1:0] copy_left_q;
-  logic [SPAN_W-1:0] copy_total_q;
-  logic [COUNT_W-1:0] moves_q;
-
-  // write and commit ports
+  // new rule writes, commit changes and deletes
+  logic [SPAN_W-1:0] new_index_q;
+  logic [SPAN_W-1:0] new_left_q;
   entry_write_t write_q;
-  logic [RULE_W-1:0] write_rule_q;
   commit_t commit_q;
   entry_range_t fill_q;
-  commit_kind_e commit_kind_q;
   logic [SPAN_W-1:0] del_count_q;
 
   // free space
@@ -96,8 +75,12 @@ module ila_update_engine
   logic [ENTRY_W-1:0] mirror_addr;
   mirror_t mirror_wdata;
   mirror_t mirror_rdata;
+  logic link_read;
+  logic [RULE_W-1:0] link_rule;
+  link_t next_link;
+  link_t prev_link;
 
-  // maps
+  // rule map
   logic map_update;
   entry_range_t rule_set;
   entry_range_t rule_clr;
@@ -108,23 +91,39 @@ module ila_update_engine
   logic rule_done;
   logic rule_found;
   logic [ENTRY_W-1:0] rule_index;
-  logic used_search;
-  logic [ENTRY_W-1:0] used_from;
-  logic used_up;
-  logic used_value;
-  logic walk_start;
-  logic walk_up;
-  logic [ENTRY_W-1:0] walk_from;
-  logic [SPAN_W-1:0] walk_need;
-  logic walk_done;
-  logic [SPAN_W-1:0] walk_take;
-  logic [ENTRY_W-1:0] walk_far;
-  logic [SPAN_W-1:0] walk_target;
-  logic used_busy;
-  logic used_done;
-  logic used_found;
-  logic [ENTRY_W-1:0] used_index;
-  logic [NUM_BANKS-1:0] used_bank_any;
+
+  // placement
+  logic plan_start;
+  logic plan_done;
+  logic [SPAN_W-1:0] plan_place;
+  logic plan_downward;
+  logic [SPAN_W-1:0] plan_up_need;
+  logic [RULE_W-1:0] plan_up_far_rule;
+  logic [SPAN_W-1:0] plan_up_target;
+  logic [SPAN_W-1:0] plan_down_need;
+  logic [RULE_W-1:0] plan_down_far_rule;
+  logic [SPAN_W-1:0] plan_down_target;
+  logic plan_read;
+  logic [RULE_W-1:0] plan_read_rule;
+
+  // chains
+  logic move_start;
+  logic move_done;
+  logic [COUNT_W-1:0] move_moves;
+  logic move_rule_req;
+  logic move_rule_we;
+  logic [RULE_W-1:0] move_rule_addr;
+  rule_loc_t move_rule_wdata;
+  logic move_link_req;
+  logic move_mirror_req;
+  logic move_mirror_we;
+  logic [ENTRY_W-1:0] move_mirror_addr;
+  mirror_t move_mirror_wdata;
+  logic move_write_valid;
+  entry_write_t move_write;
+  logic move_commit_valid;
+  commit_t move_commit;
+  entry_range_t move_fill;
 
   // completions
   logic cpl_push;
@@ -151,11 +150,11 @@ module ila_update_engine
 
   assign hdr_ready_o = (state_q == UE_IDLE) && !cpl_full;
   assign entry_ready_o = (state_q == UE_NEW_ENTRY);
-  assign write_valid_o = (state_q == UE_COPY_WAIT) || (state_q == UE_NEW_WAIT);
-  assign write_o = write_q;
-  assign commit_valid_o = (state_q == UE_BLOCK_COMMIT) || (state_q == UE_NEW_COMMIT)
-                          || (state_q == UE_DEL_COMMIT);
-  assign commit_o = commit_q;
+  assign write_valid_o = (state_q == UE_NEW_WAIT) || move_write_valid;
+  assign write_o = (state_q == UE_MOVE) ? move_write : write_q;
+  assign commit_valid_o = (state_q == UE_NEW_COMMIT) || (state_q == UE_DEL_COMMIT)
+                          || move_commit_valid;
+  assign commit_o = (state_q == UE_MOVE) ? move_commit : commit_q;
 
   function automatic cpl_t make_cpl(
       input logic [3:0] opcode, input logic [PROFILE_W-1:0] profile, input logic [RULE_W-1:0] rule,
@@ -173,11 +172,6 @@ module ila_update_engine
     return cpl;
   endfunction
 
-  function automatic logic [SPAN_W-1:0] min_span(input logic [SPAN_W-1:0] a,
-                                                 input logic [SPAN_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   // control
   always_comb begin
     state_d = state_q;
@@ -190,13 +184,13 @@ module ila_update_engine
     mirror_we = 1'b0;
     mirror_addr = write_q.index;
     mirror_wdata = '0;
+    link_read = 1'b0;
+    link_rule = plan_read_rule;
     rule_search = 1'b0;
     rule_from = hdr_q.rule;
     rule_up = 1'b1;
-    walk_start = 1'b0;
-    walk_up = 1'b1;
-    walk_from = next_base_q;
-    walk_need = down_take_q;
+    plan_start = 1'b0;
+    move_start = 1'b0;
     cpl_push = 1'b0;
     cpl_data = make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, refuse_q, '0, '0, '0);
 
@@ -213,23 +207,10 @@ module ila_update_engine
         end
       end
 
+      // the counts go back with every refusal but NOT_FOUND
       UE_REFUSE: begin
         cpl_push = 1'b1;
-        unique case (refuse_q)
-          ST_NOT_FOUND:
-          cpl_data = make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, refuse_q, '0, '0, '0);
-          ST_EXISTS, ST_FULL: begin
-            cpl_data = make_cpl(
-              hdr_q.raw_opcode,
-              hdr_q.profile,
-              hdr_q.rule,
-              refuse_q,
-              hdr_q.entries,
-              hdr_q.field_count,
-              '0
-            );
-          end
-          default:
+        if (hdr_q.status != ST_OK) begin
           cpl_data = make_cpl(
             hdr_q.raw_opcode,
             hdr_q.profile,
@@ -239,7 +220,17 @@ module ila_update_engine
             hdr_q.field_count,
             '0
           );
-        endcase
+        end else if (refuse_q != ST_NOT_FOUND) begin
+          cpl_data = make_cpl(
+            hdr_q.raw_opcode,
+            hdr_q.profile,
+            hdr_q.rule,
+            refuse_q,
+            hdr_q.entries,
+            hdr_q.field_count,
+            '0
+          );
+        end
         state_d = UE_IDLE;
       end
 
@@ -290,133 +281,46 @@ module ila_update_engine
           entry_discard_o = 1'b1;
           state_d = UE_REFUSE;
         end else begin
-          state_d = UE_PLACE;
+          plan_start = 1'b1;
+          state_d = UE_PLAN;
         end
       end
 
-      UE_PLACE: begin
-        if (gap_q >= count_q) begin
-          state_d = UE_PLACE_FIT;
-        end else if (!next_found_q) begin
-          state_d = UE_DOWN_START;
-        end else begin
-          walk_start = 1'b1;
-          walk_up = 1'b1;
-          walk_from = next_base_q;
-          walk_need = count_q - gap_q;
-          state_d = UE_UP_WALK;
-        end
-      end
-
-      UE_PLACE_FIT: begin
-        state_d = UE_NEW_SETUP;
-      end
-
-      UE_UP_WALK: begin
-        if (walk_done) begin
-          state_d = (walk_take == '0) ? UE_DOWN_START : UE_FAR_READ;
-        end
-      end
-
-      UE_DOWN_START: begin
-        state_d = UE_DOWN_SETUP;
-      end
-
-      UE_DOWN_SETUP: begin
-        if (down_take_q == '0) begin
-          state_d = UE_NEW_SETUP;
-        end else begin
-          walk_start = 1'b1;
-          walk_up = 1'b0;
-          walk_from = ENTRY_W'(gap_lo_q - 1'b1);
-          walk_need = down_take_q;
-          state_d = UE_DOWN_WALK;
-        end
-      end
-
-      UE_DOWN_WALK: begin
-        if (walk_done) begin
-          state_d = UE_FAR_READ;
-        end
-      end
-
-      // the farthest block of a chain is named by the mirror
-      UE_FAR_READ: begin
-        mirror_req = 1'b1;
-        mirror_addr = far_q;
-        state_d = UE_FAR_RULE;
-      end
-
-      UE_FAR_RULE: begin
-        state_d = UE_BLOCK_READ;
-      end
-
-      UE_BLOCK_READ: begin
-        rule_req  = 1'b1;
-        rule_addr = block_rule_q;
-        state_d   = UE_BLOCK_BASE;
-      end
-
-      UE_BLOCK_BASE: begin
-        state_d = UE_BLOCK_SHIFT;
-      end
-
-      UE_BLOCK_SHIFT: begin
-        state_d = UE_BLOCK_SPAN;
-      end
-
-      UE_BLOCK_SPAN: begin
-        state_d = UE_BLOCK_SETUP;
-      end
-
-      UE_BLOCK_SETUP: begin
-        rule_req = 1'b1;
-        rule_we = 1'b1;
-        rule_addr = block_rule_q;
-        rule_wdata.base = block_new_q[ENTRY_W-1:0];
-        rule_wdata.count = block_count_q;
-        state_d = UE_COPY_READ;
-      end
-
-      UE_COPY_READ: begin
-        mirror_req = 1'b1;
-        mirror_addr = copy_src_q[ENTRY_W-1:0];
-        state_d = UE_COPY_LOAD;
-      end
-
-      UE_COPY_LOAD: begin
-        state_d = UE_COPY_WAIT;
-      end
-
-      UE_COPY_WAIT: begin
-        if (write_take) begin
-          mirror_req = 1'b1;
-          mirror_we = 1'b1;
-          mirror_addr = write_q.index;
-          mirror_wdata.rule = write_rule_q;
-          mirror_wdata.action = write_q.action;
-          mirror_wdata.pattern = write_q.pattern;
-          state_d = (copy_left_q == SPAN_W'(1)) ? UE_BLOCK_COMMIT : UE_COPY_READ;
-        end
-      end
-
-      UE_BLOCK_COMMIT: begin
-        if (commit_take) begin
-          if (chain_up_q ? (block_rule_q == next_rule_q) : (block_rule_q == prev_rule_q)) begin
-            state_d = chain_up_q ? UE_DOWN_START : UE_NEW_SETUP;
+      // both splits are costed before any block moves
+      UE_PLAN: begin
+        rule_req  = plan_read;
+        rule_addr = plan_read_rule;
+        link_read = plan_read;
+        if (plan_done) begin
+          if (plan_up_need != '0 || plan_down_need != '0) begin
+            move_start = 1'b1;
+            state_d = UE_MOVE;
           end else begin
-            rule_search = 1'b1;
-            rule_from = chain_up_q ? block_rule_q - 1'b1 : block_rule_q + 1'b1;
-            rule_up = !chain_up_q;
-            state_d = UE_BLOCK_NEXT;
+            state_d = UE_LINK;
           end
         end
       end
 
-      UE_BLOCK_NEXT: begin
-        if (rule_done) begin
-          state_d = UE_BLOCK_READ;
+      // the upper chain, then the lower chain, each farthest block first
+      UE_MOVE: begin
+        rule_req = move_rule_req;
+        rule_we = move_rule_we;
+        rule_addr = move_rule_addr;
+        rule_wdata = move_rule_wdata;
+        link_read = move_link_req;
+        link_rule = move_rule_addr;
+        mirror_req = move_mirror_req;
+        mirror_we = move_mirror_we;
+        mirror_addr = move_mirror_addr;
+        mirror_wdata = move_mirror_wdata;
+        if (move_done) begin
+          state_d = UE_LINK;
         end
+      end
+
+      // the links take this cycle and the next
+      UE_LINK: begin
+        state_d = UE_NEW_SETUP;
       end
 
       // the new rule
@@ -424,7 +328,7 @@ module ila_update_engine
         rule_req = 1'b1;
         rule_we = 1'b1;
         rule_addr = hdr_q.rule;
-        rule_wdata.base = place_q[ENTRY_W-1:0];
+        rule_wdata.base = plan_place[ENTRY_W-1:0];
         rule_wdata.count = count_q;
         state_d = UE_NEW_ENTRY;
       end
@@ -443,7 +347,7 @@ module ila_update_engine
           mirror_wdata.rule = hdr_q.rule;
           mirror_wdata.action = write_q.action;
           mirror_wdata.pattern = write_q.pattern;
-          state_d = (copy_left_q == SPAN_W'(1)) ? UE_NEW_COMMIT : UE_NEW_ENTRY;
+          state_d = (new_left_q == SPAN_W'(1)) ? UE_NEW_COMMIT : UE_NEW_ENTRY;
         end
       end
 
@@ -457,13 +361,13 @@ module ila_update_engine
             ST_OK,
             hdr_q.entries,
             hdr_q.field_count,
-            moves_q
+            (plan_up_need != '0 || plan_down_need != '0) ? move_moves : '0
           );
           state_d = UE_IDLE;
         end
       end
 
-      // delete
+      // delete, while the links join the neighbours of the rule
       UE_DEL_READ: begin
         rule_req  = 1'b1;
         rule_addr = hdr_q.rule;
@@ -505,30 +409,11 @@ module ila_update_engine
       prev_found_q <= 1'b0;
       prev_rule_q <= '0;
       gap_lo_q <= '0;
-      next_base_q <= '0;
-      gap_q <= '0;
-      short_q <= '0;
-      up_take_q <= '0;
-      down_take_q <= '0;
-      place_q <= '0;
-      chain_up_q <= 1'b0;
-      far_q <= '0;
-      target_q <= '0;
-      block_rule_q <= '0;
-      block_base_q <= '0;
-      block_count_q <= '0;
-      block_new_q <= '0;
-      block_shift_q <= '0;
-      copy_src_q <= '0;
-      copy_dst_q <= '0;
-      copy_left_q <= '0;
-      copy_total_q <= '0;
-      moves_q <= '0;
+      new_index_q <= '0;
+      new_left_q <= '0;
       write_q <= '0;
-      write_rule_q <= '0;
       commit_q <= '0;
       fill_q <= '0;
-      commit_kind_q <= COMMIT_MOVE;
       del_count_q <= '0;
     end else begin
       state_q <= state_d;
@@ -540,9 +425,6 @@ module ila_update_engine
             region_lo_q <= SPAN_W'(hdr_i.first_bank) * SPAN_W'(BANK_ENTRIES);
             region_end_q <= (SPAN_W'(hdr_i.last_bank) + 1'b1) * SPAN_W'(BANK_ENTRIES);
             count_q <= SPAN_W'(hdr_i.entries);
-            refuse_q <= hdr_i.status;
-            moves_q <= '0;
-            up_take_q <= '0;
             prev_found_q <= 1'b0;
             next_found_q <= 1'b0;
           end
@@ -572,131 +454,24 @@ module ila_update_engine
         end
 
         UE_GAP: begin
-          next_base_q <= rule_rdata.base;
-          gap_q <= (next_found_q ? SPAN_W'(rule_rdata.base) : region_end_q) - gap_lo_q;
           refuse_q <= ST_FULL;
-        end
-
-        UE_PLACE: begin
-          short_q <= count_q - gap_q;
-        end
-
-        UE_PLACE_FIT: begin
-          place_q <= gap_lo_q + ((gap_q - count_q) >> 1);
-        end
-
-        UE_UP_WALK: begin
-          if (walk_done) begin
-            up_take_q <= walk_take;
-            target_q <= walk_target;
-            far_q <= walk_far;
-            chain_up_q <= 1'b1;
-          end
-        end
-
-        UE_DOWN_START: begin
-          down_take_q <= short_q - up_take_q;
-          chain_up_q  <= 1'b0;
-        end
-
-        UE_DOWN_SETUP: begin
-          place_q <= gap_lo_q - down_take_q;
-        end
-
-        UE_DOWN_WALK: begin
-          if (walk_done) begin
-            target_q <= walk_target;
-            far_q <= walk_far;
-          end
-        end
-
-        UE_FAR_RULE: begin
-          block_rule_q <= mirror_rdata.rule;
-        end
-
-        UE_BLOCK_BASE: begin
-          block_base_q  <= SPAN_W'(rule_rdata.base);
-          block_count_q <= rule_rdata.count;
-          block_new_q   <= chain_up_q ? target_q - rule_rdata.count : target_q;
-        end
-
-        UE_BLOCK_SHIFT: begin
-          block_shift_q <= chain_up_q ? block_new_q - block_base_q : block_base_q - block_new_q;
-        end
-
-        // a block moved less than its length copies only its near end past its far end
-        UE_BLOCK_SPAN: begin
-          copy_left_q  <= min_span(block_shift_q, block_count_q);
-          copy_total_q <= min_span(block_shift_q, block_count_q);
-          if (block_shift_q >= block_count_q) begin
-            copy_src_q <= block_base_q;
-            copy_dst_q <= block_new_q;
-          end else if (chain_up_q) begin
-            copy_src_q <= block_base_q;
-            copy_dst_q <= block_base_q + block_count_q;
-          end else begin
-            copy_src_q <= block_base_q + block_count_q - block_shift_q;
-            copy_dst_q <= block_new_q;
-          end
-        end
-
-        UE_BLOCK_SETUP: begin
-          commit_q.set.valid <= 1'b1;
-          commit_q.set.lo <= block_new_q[ENTRY_W-1:0];
-          commit_q.set.hi <= ENTRY_W'(block_new_q + block_count_q - 1'b1);
-          commit_q.clr.valid <= 1'b1;
-          commit_q.clr.lo <= copy_src_q[ENTRY_W-1:0];
-          commit_q.clr.hi <= ENTRY_W'(copy_src_q + copy_total_q - 1'b1);
-          fill_q.valid <= 1'b1;
-          fill_q.lo <= copy_dst_q[ENTRY_W-1:0];
-          fill_q.hi <= ENTRY_W'(copy_dst_q + copy_total_q - 1'b1);
-          commit_kind_q <= COMMIT_MOVE;
-        end
-
-        UE_COPY_LOAD: begin
-          write_q.index <= copy_dst_q[ENTRY_W-1:0];
-          write_q.pattern <= mirror_rdata.pattern;
-          write_q.action <= mirror_rdata.action;
-          write_rule_q <= mirror_rdata.rule;
-        end
-
-        UE_COPY_WAIT: begin
-          if (write_take) begin
-            copy_src_q  <= copy_src_q + 1'b1;
-            copy_dst_q  <= copy_dst_q + 1'b1;
-            copy_left_q <= copy_left_q - 1'b1;
-          end
-        end
-
-        UE_BLOCK_COMMIT: begin
-          if (commit_take) begin
-            moves_q  <= moves_q + COUNT_W'(copy_total_q);
-            target_q <= chain_up_q ? block_new_q : block_new_q + block_count_q;
-          end
-        end
-
-        UE_BLOCK_NEXT: begin
-          if (rule_done) begin
-            block_rule_q <= rule_index;
-          end
         end
 
         UE_NEW_SETUP: begin
           commit_q.set.valid <= 1'b1;
-          commit_q.set.lo <= place_q[ENTRY_W-1:0];
-          commit_q.set.hi <= ENTRY_W'(place_q + count_q - 1'b1);
+          commit_q.set.lo <= plan_place[ENTRY_W-1:0];
+          commit_q.set.hi <= ENTRY_W'(plan_place + count_q - 1'b1);
           commit_q.clr <= '0;
           fill_q.valid <= 1'b1;
-          fill_q.lo <= place_q[ENTRY_W-1:0];
-          fill_q.hi <= ENTRY_W'(place_q + count_q - 1'b1);
-          commit_kind_q <= COMMIT_INSERT;
-          copy_dst_q <= place_q;
-          copy_left_q <= count_q;
+          fill_q.lo <= plan_place[ENTRY_W-1:0];
+          fill_q.hi <= ENTRY_W'(plan_place + count_q - 1'b1);
+          new_index_q <= plan_place;
+          new_left_q <= count_q;
         end
 
         UE_NEW_ENTRY: begin
           if (entry_take) begin
-            write_q.index   <= copy_dst_q[ENTRY_W-1:0];
+            write_q.index   <= new_index_q[ENTRY_W-1:0];
             write_q.pattern <= entry_i;
             write_q.action  <= hdr_q.action;
           end
@@ -704,8 +479,8 @@ module ila_update_engine
 
         UE_NEW_WAIT: begin
           if (write_take) begin
-            copy_dst_q  <= copy_dst_q + 1'b1;
-            copy_left_q <= copy_left_q - 1'b1;
+            new_index_q <= new_index_q + 1'b1;
+            new_left_q  <= new_left_q - 1'b1;
           end
         end
 
@@ -715,7 +490,6 @@ module ila_update_engine
           commit_q.clr.lo <= rule_rdata.base;
           commit_q.clr.hi <= ENTRY_W'(SPAN_W'(rule_rdata.base) + rule_rdata.count - 1'b1);
           fill_q <= '0;
-          commit_kind_q <= COMMIT_DELETE;
           del_count_q <= rule_rdata.count;
         end
 
@@ -749,18 +523,33 @@ module ila_update_engine
       .rdata_o(mirror_rdata)
   );
 
+  // neighbours of each present rule, so that a chain is walked without searching the map
+  ila_update_engine_links u_links (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (link_read),
+      .read_rule_i(link_rule),
+      .next_o     (next_link),
+      .prev_o     (prev_link),
+      .insert_i   (state_q == UE_LINK),
+      .delete_i   (state_q == UE_DEL_READ),
+      .rule_i     (hdr_q.rule),
+      .rule_next_i({next_found_q, next_rule_q}),
+      .rule_prev_i({prev_found_q, prev_rule_q})
+  );
+
   // maps, updated as the arbiter takes each commit change
   assign map_update = commit_take;
 
   always_comb begin
     rule_set = '0;
     rule_clr = '0;
-    if (commit_kind_q == COMMIT_INSERT) begin
+    if (state_q == UE_NEW_COMMIT) begin
       rule_set.valid = 1'b1;
       rule_set.lo = hdr_q.rule;
       rule_set.hi = hdr_q.rule;
     end
-    if (commit_kind_q == COMMIT_DELETE) begin
+    if (state_q == UE_DEL_COMMIT) begin
       rule_clr.valid = 1'b1;
       rule_clr.lo = hdr_q.rule;
       rule_clr.hi = hdr_q.rule;
@@ -786,46 +575,75 @@ module ila_update_engine
       .bank_any_o    (bank_has_rule_o)
   );
 
-  ila_update_engine_map u_used_map (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .update_i      (map_update),
-      .set_i         (commit_q.set),
-      .clr_i         (commit_q.clr),
-      .search_i      (used_search),
-      .search_from_i (used_from),
-      .search_up_i   (used_up),
-      .search_value_i(used_value),
-      .first_bank_i  (search_first_bank),
-      .last_bank_i   (search_last_bank),
-      .search_busy_o (used_busy),
-      .search_done_o (used_done),
-      .search_found_o(used_found),
-      .search_index_o(used_index),
-      .bank_any_o    (used_bank_any)
+  // placement and chain costing
+  assign gap_end = next_found_q ? SPAN_W'(rule_rdata.base) : region_end_q;
+
+  ila_update_engine_plan u_plan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (plan_start),
+      .rule_i         (hdr_q.rule),
+      .count_i        (count_q),
+      .gap_lo_i       (gap_lo_q),
+      .gap_end_i      (gap_end),
+      .next_found_i   (next_found_q),
+      .next_rule_i    (next_rule_q),
+      .prev_found_i   (prev_found_q),
+      .prev_rule_i    (prev_rule_q),
+      .region_lo_i    (region_lo_q),
+      .region_end_i   (region_end_q),
+      .done_o         (plan_done),
+      .place_o        (plan_place),
+      .downward_o     (plan_downward),
+      .up_need_o      (plan_up_need),
+      .up_far_rule_o  (plan_up_far_rule),
+      .up_target_o    (plan_up_target),
+      .down_need_o    (plan_down_need),
+      .down_far_rule_o(plan_down_far_rule),
+      .down_target_o  (plan_down_target),
+      .read_o         (plan_read),
+      .read_rule_o    (plan_read_rule),
+      .read_data_i    (rule_rdata),
+      .next_link_i    (next_link),
+      .prev_link_i    (prev_link)
   );
 
-  // free-run walks on the entry map
-  ila_update_engine_walk u_walk (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (walk_start),
-      .up_i          (walk_up),
-      .from_i        (walk_from),
-      .need_i        (walk_need),
-      .region_lo_i   (region_lo_q),
-      .region_end_i  (region_end_q),
-      .done_o        (walk_done),
-      .take_o        (walk_take),
-      .far_o         (walk_far),
-      .target_o      (walk_target),
-      .search_o      (used_search),
-      .search_from_o (used_from),
-      .search_up_o   (used_up),
-      .search_value_o(used_value),
-      .search_done_i (used_done),
-      .search_found_i(used_found),
-      .search_index_i(used_index)
+  ila_update_engine_move u_move (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (move_start),
+      .up_i            (plan_up_need != '0),
+      .up_far_rule_i   (plan_up_far_rule),
+      .up_target_i     (plan_up_target),
+      .up_last_rule_i  (next_rule_q),
+      .down_i          (plan_down_need != '0),
+      .down_far_rule_i (plan_down_far_rule),
+      .down_target_i   (plan_down_target),
+      .down_last_rule_i(prev_rule_q),
+      .region_lo_i     (region_lo_q),
+      .region_end_i    (region_end_q),
+      .done_o          (move_done),
+      .moves_o         (move_moves),
+      .rule_req_o      (move_rule_req),
+      .rule_we_o       (move_rule_we),
+      .rule_addr_o     (move_rule_addr),
+      .rule_wdata_o    (move_rule_wdata),
+      .rule_rdata_i    (rule_rdata),
+      .link_req_o      (move_link_req),
+      .next_link_i     (next_link),
+      .prev_link_i     (prev_link),
+      .mirror_req_o    (move_mirror_req),
+      .mirror_we_o     (move_mirror_we),
+      .mirror_addr_o   (move_mirror_addr),
+      .mirror_wdata_o  (move_mirror_wdata),
+      .mirror_rdata_i  (mirror_rdata),
+      .write_valid_o   (move_write_valid),
+      .write_ready_i   (write_ready_i),
+      .write_o         (move_write),
+      .commit_valid_o  (move_commit_valid),
+      .commit_ready_i  (commit_ready_i),
+      .commit_o        (move_commit),
+      .fill_o          (move_fill)
   );
 
   // free counts, from the entries that each commit change fills and frees. The set range of a
@@ -833,9 +651,9 @@ module ila_update_engine
   ila_update_engine_space u_space (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .fill_i       (fill_q),
-      .free_i       (commit_q.clr),
-      .move_i       (commit_kind_q == COMMIT_MOVE),
+      .fill_i       ((state_q == UE_MOVE) ? move_fill : fill_q),
+      .free_i       (commit_o.clr),
+      .move_i       (state_q == UE_MOVE),
       .commit_i     (commit_take),
       .first_bank_i (hdr_q.first_bank),
       .last_bank_i  (hdr_q.last_bank),
@@ -877,11 +695,14 @@ module ila_update_engine
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
 
   // the bank shares are registered from the ranges, so they settle a cycle before the offer
-  `ILA_ASSERT(a_commit_settled, commit_valid_o |-> $stable(commit_o) && $stable(fill_q), clk_i,
+  `ILA_ASSERT(a_commit_settled, (state_q == UE_NEW_COMMIT || state_q == UE_DEL_COMMIT) |-> $stable
+                                (commit_q) && $stable(fill_q), clk_i, rst_ni)
+  `ILA_ASSERT(a_one_writer, !(move_write_valid && state_q == UE_NEW_WAIT), clk_i, rst_ni)
+  `ILA_ASSERT(a_move_in_state, move_write_valid || move_commit_valid |-> state_q == UE_MOVE, clk_i,
               rst_ni)
 
   // the expander sends exactly the counted entries
-  `ILA_ASSERT(a_entry_last, entry_take |-> entry_last_i == (copy_left_q == SPAN_W'(1)), clk_i,
+  `ILA_ASSERT(a_entry_last, entry_take |-> entry_last_i == (new_left_q == SPAN_W'(1)), clk_i,
               rst_ni)
   `ILA_ASSERT(
       a_insert_counted,
@@ -895,33 +716,18 @@ module ila_update_engine
       hdr_take && hdr_i.status == ST_OK |-> BANK_SEL_W'(hdr_i.rule[RULE_W-1:BANK_ADDR_W]) >= hdr_i.first_bank && BANK_SEL_W'(hdr_i.rule[RULE_W-1:BANK_ADDR_W]) <= hdr_i.last_bank,
       clk_i, rst_ni)
 
-  // chain invariants
-  `ILA_ASSERT(a_chain_rule_found, state_q == UE_BLOCK_NEXT && rule_done |-> rule_found, clk_i,
-              rst_ni)
+  // placement
   `ILA_ASSERT(a_down_has_room,
-              state_q == UE_DOWN_SETUP && down_take_q != '0 |-> gap_lo_q > region_lo_q, clk_i,
-              rst_ni)
-  `ILA_ASSERT(a_down_walk_full, state_q == UE_DOWN_WALK && walk_done |-> walk_take == down_take_q,
+              state_q == UE_PLAN && plan_done && plan_down_need != '0 |-> gap_lo_q > region_lo_q,
               clk_i, rst_ni)
   `ILA_ASSERT(
-      a_block_moves,
-      state_q == UE_BLOCK_SPAN |-> block_shift_q != '0 && block_shift_q < SPAN_W'(NUM_ENTRIES),
-      clk_i, rst_ni)
-  `ILA_ASSERT(a_block_rule_matches, state_q == UE_COPY_LOAD |-> mirror_rdata.rule == block_rule_q,
-              clk_i, rst_ni)
-  `ILA_ASSERT(
-      a_block_inside_region,
-      state_q == UE_BLOCK_SETUP |-> block_new_q >= region_lo_q && block_new_q + block_count_q <= region_end_q,
+      a_plan_in_region,
+      state_q == UE_PLAN && plan_done |-> plan_place >= region_lo_q && plan_place + count_q <= region_end_q,
       clk_i, rst_ni)
   `ILA_ASSERT(a_rule_search_idle, rule_search |-> !rule_busy, clk_i, rst_ni)
-  `ILA_ASSERT(a_used_search_idle, used_search |-> !used_busy, clk_i, rst_ni)
   `ILA_ASSERT(a_cpl_room, cpl_push |-> !cpl_full, clk_i, rst_ni)
   `ILA_ASSERT(a_cpl_count, 32'(cpl_count) <= CPL_DEPTH, clk_i, rst_ni)
-  `ILA_ASSERT(a_used_banks, (used_bank_any == '0) == (occupied_o == '0), clk_i, rst_ni)
 
-  `ILA_COVER(c_up_chain, state_q == UE_BLOCK_COMMIT && commit_take && chain_up_q, clk_i, rst_ni)
-  `ILA_COVER(c_down_chain, state_q == UE_BLOCK_COMMIT && commit_take && !chain_up_q, clk_i, rst_ni)
-  `ILA_COVER(c_partial_move, state_q == UE_BLOCK_SPAN && block_shift_q < block_count_q, clk_i,
-             rst_ni)
+  `ILA_COVER(c_downward_split, state_q == UE_PLAN && plan_done && plan_downward, clk_i, rst_ni)
 
 endmodule

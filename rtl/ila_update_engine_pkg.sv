@@ -5,6 +5,9 @@ package ila_update_engine_pkg;
   // positions and counts that reach one past the table end
   localparam int unsigned SPAN_W = ENTRY_W + 1;
 
+  // signed chain positions, which can run past either end of the table while a split is costed
+  localparam int unsigned REACH_W = SPAN_W + 2;
+
   // map words and summary level
   localparam int unsigned WORD_BITS = (BANK_ENTRIES < 64) ? BANK_ENTRIES : 64;
   localparam int unsigned BIT_SEL_W = $clog2(WORD_BITS);
@@ -25,13 +28,13 @@ package ila_update_engine_pkg;
     tern_t               pattern;
   } mirror_t;
 
-  typedef enum logic [1:0] {
-    COMMIT_MOVE   = 2'd0,
-    COMMIT_INSERT = 2'd1,
-    COMMIT_DELETE = 2'd2
-  } commit_kind_e;
+  // neighbour of a present rule in its region
+  typedef struct packed {
+    logic              found;
+    logic [RULE_W-1:0] rule;
+  } link_t;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     UE_IDLE,
     UE_REFUSE,
     UE_FIND_RULE,
@@ -39,24 +42,9 @@ package ila_update_engine_pkg;
     UE_READ_PREV,
     UE_READ_NEXT,
     UE_GAP,
-    UE_PLACE,
-    UE_PLACE_FIT,
-    UE_UP_WALK,
-    UE_DOWN_START,
-    UE_DOWN_SETUP,
-    UE_DOWN_WALK,
-    UE_FAR_READ,
-    UE_FAR_RULE,
-    UE_BLOCK_READ,
-    UE_BLOCK_BASE,
-    UE_BLOCK_SHIFT,
-    UE_BLOCK_SPAN,
-    UE_BLOCK_SETUP,
-    UE_COPY_READ,
-    UE_COPY_LOAD,
-    UE_COPY_WAIT,
-    UE_BLOCK_COMMIT,
-    UE_BLOCK_NEXT,
+    UE_PLAN,
+    UE_MOVE,
+    UE_LINK,
     UE_NEW_SETUP,
     UE_NEW_ENTRY,
     UE_NEW_WAIT,
@@ -66,6 +54,30 @@ package ila_update_engine_pkg;
     UE_DEL_SETTLE,
     UE_DEL_COMMIT
   } ue_state_e;
+
+  typedef enum logic [2:0] {
+    PLAN_IDLE,
+    PLAN_SETUP,
+    PLAN_FIT,
+    PLAN_WALK,
+    PLAN_UP_END,
+    PLAN_DOWN,
+    PLAN_DOWN_END
+  } plan_state_e;
+
+  typedef enum logic [3:0] {
+    MOVE_IDLE,
+    MOVE_DOWN,
+    MOVE_READ,
+    MOVE_BASE,
+    MOVE_SHIFT,
+    MOVE_SPAN,
+    MOVE_SETUP,
+    MOVE_COPY_READ,
+    MOVE_COPY_LOAD,
+    MOVE_COPY_WAIT,
+    MOVE_COMMIT
+  } move_state_e;
 
   // bit i is set when any bit below i is set, in log depth
   function automatic logic [PE_W-1:0] or_below(input logic [PE_W-1:0] bits);

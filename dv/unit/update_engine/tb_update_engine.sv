@@ -30,6 +30,17 @@ module tb_update_engine;
     bit refused;
   } rule_feed_t;
 
+  // how the reference placed an insert
+  typedef enum {
+    PLACED_ANCHOR,
+    PLACED_LOW,
+    PLACED_HIGH,
+    PLACED_UP,
+    PLACED_TIE,
+    PLACED_DOWN,
+    PLACED_UP_NO_ROOM
+  } placed_e;
+
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
 
@@ -142,6 +153,9 @@ module tb_update_engine;
   int exists_count = 0;
   int missing_count = 0;
   bit perf_mode = 1'b0;
+  placed_e last_placed = PLACED_ANCHOR;
+  int placed_count[placed_e];
+  int both_chains = 0;
   int stat_inserts = 0;
   int stat_deletes = 0;
   longint stat_moves = 0;
@@ -257,6 +271,35 @@ module tb_update_engine;
     moves += writes;
   endfunction
 
+  // blocks moved away from the gap by a split, and their writes, without changing the layout
+  function automatic int plan_chain(input int first, input int step, input int distance,
+                                    input int lo, input int hi, ref int rules[$], ref int shift[$],
+                                    ref bit reaches_edge);
+    int block = first;
+    int cost = 0;
+    rules.delete();
+    shift.delete();
+    reaches_edge = 1'b0;
+    while (distance > 0) begin
+      int neighbour;
+      int room;
+      if (block < 0) fail("reference chain ran out of blocks");
+      rules.push_back(block);
+      shift.push_back(distance);
+      cost += (distance < ref_count[block]) ? distance : ref_count[block];
+      neighbour = find_rule(block + step, step, lo, hi);
+      if (step > 0) begin
+        room = ((neighbour >= 0) ? ref_base[neighbour] : hi + 1) - (ref_base[block] + ref_count[block]);
+      end else begin
+        room = ref_base[block] - ((neighbour >= 0) ? ref_base[neighbour] + ref_count[neighbour] : lo);
+      end
+      distance = (distance > room) ? distance - room : 0;
+      if (neighbour < 0 && distance == 0) reaches_edge = 1'b1;
+      block = neighbour;
+    end
+    return cost;
+  endfunction
+
   function automatic void model_insert(input rule_hdr_t command, input int serial);
     int lo = int'(command.first_bank) * BANK_ENTRIES;
     int hi = (int'(command.last_bank) + 1) * BANK_ENTRIES - 1;
@@ -288,60 +331,68 @@ module tb_update_engine;
     gap_hi = (next >= 0) ? ref_base[next] - 1 : hi;
     gap = gap_hi - gap_lo + 1;
     if (gap >= count) begin
-      place = gap_lo + (gap - count) / 2;
+      // first entry n - floor(C/2), raised or lowered into the gap
+      place = rule - count / 2;
+      last_placed = PLACED_ANCHOR;
+      if (place < gap_lo) begin
+        place = gap_lo;
+        last_placed = PLACED_LOW;
+      end else if (place > gap_hi - (count - 1)) begin
+        place = gap_hi - (count - 1);
+        last_placed = PLACED_HIGH;
+      end
     end else begin
       int shortfall = count - gap;
-      int above = region_free(command.first_bank, command.last_bank, gap_hi + 1, hi);
-      int take_up = (shortfall < above) ? shortfall : above;
+      int free_up = region_free(command.first_bank, command.last_bank, gap_hi + 1, hi);
+      int free_down = region_free(command.first_bank, command.last_bank, lo, gap_lo - 1);
+      int up_rules[$];
+      int up_shift[$];
+      int down_rules[$];
+      int down_shift[$];
+      int take_up = (shortfall < free_up) ? shortfall : free_up;
       int take_down = shortfall - take_up;
-      int chain_rules[$];
-      int chain_shift[$];
-      int shift;
-      int block;
-      // upper chain
-      shift = take_up;
-      block = next;
-      while (shift > 0) begin
-        int above_rule;
-        int room;
-        if (block < 0) fail("reference upper chain ran out of blocks");
-        chain_rules.push_back(block);
-        chain_shift.push_back(shift);
-        above_rule = find_rule(block + 1, 1, lo, hi);
-        room = ((above_rule >= 0) ? ref_base[above_rule] : hi + 1) - (ref_base[block] + ref_count[block]);
-        shift = (shift - room > 0) ? shift - room : 0;
-        if (above_rule < 0 && shift == 0) edge_chains++;
-        block = above_rule;
+      bit up_edge;
+      bit down_edge;
+      int cost;
+      cost = plan_chain(next, 1, take_up, lo, hi, up_rules, up_shift, up_edge) +
+          plan_chain(prev, -1, take_down, lo, hi, down_rules, down_shift, down_edge);
+      last_placed = PLACED_UP_NO_ROOM;
+      if (free_down >= shortfall) begin
+        int other_rules[$];
+        int other_shift[$];
+        bit other_edge;
+        int other_cost = plan_chain(
+            prev, -1, shortfall, lo, hi, other_rules, other_shift, other_edge
+        );
+        last_placed = (other_cost == cost) ? PLACED_TIE : PLACED_UP;
+        if (other_cost < cost) begin
+          last_placed = PLACED_DOWN;
+          take_up = 0;
+          take_down = shortfall;
+          up_rules.delete();
+          up_shift.delete();
+          down_rules = other_rules;
+          down_shift = other_shift;
+          up_edge = 1'b0;
+          down_edge = other_edge;
+        end
       end
-      if (chain_rules.size() > 0) chains_up++;
-      if (chain_rules.size() > longest_chain) longest_chain = chain_rules.size();
-      for (int item = chain_rules.size() - 1; item >= 0; item--) begin
-        model_move(chain_rules[item], chain_shift[item], moves);
+      edge_chains += int'(up_edge) + int'(down_edge);
+      if (take_up != 0 && take_down != 0) both_chains++;
+      if (up_rules.size() > 0) chains_up++;
+      if (down_rules.size() > 0) chains_down++;
+      if (up_rules.size() > longest_chain) longest_chain = up_rules.size();
+      if (down_rules.size() > longest_chain) longest_chain = down_rules.size();
+      // farthest block first, the upper chain before the lower
+      for (int item = up_rules.size() - 1; item >= 0; item--) begin
+        model_move(up_rules[item], up_shift[item], moves);
       end
-      // lower chain
-      chain_rules.delete();
-      chain_shift.delete();
-      shift = take_down;
-      block = prev;
-      while (shift > 0) begin
-        int below;
-        int room;
-        if (block < 0) fail("reference lower chain ran out of blocks");
-        chain_rules.push_back(block);
-        chain_shift.push_back(shift);
-        below = find_rule(block - 1, -1, lo, hi);
-        room  = ref_base[block] - ((below >= 0) ? ref_base[below] + ref_count[below] : lo);
-        shift = (shift - room > 0) ? shift - room : 0;
-        if (below < 0 && shift == 0) edge_chains++;
-        block = below;
-      end
-      if (chain_rules.size() > 0) chains_down++;
-      if (chain_rules.size() > longest_chain) longest_chain = chain_rules.size();
-      for (int item = chain_rules.size() - 1; item >= 0; item--) begin
-        model_move(chain_rules[item], -chain_shift[item], moves);
+      for (int item = down_rules.size() - 1; item >= 0; item--) begin
+        model_move(down_rules[item], -down_shift[item], moves);
       end
       place = gap_lo - take_down;
     end
+    placed_count[last_placed]++;
     if (place < lo || place + count - 1 > hi) fail("reference placed a rule outside its region");
     for (int part = 0; part < count; part++) begin
       if (cell_serial[place+part] != FREE) fail("reference places onto a used entry");
@@ -695,9 +746,6 @@ module tb_update_engine;
       if (u_dut.u_rule_map.bits_q[index/64][index%64] != ref_present[index]) begin
         fail($sformatf("rule map bit %0d", index));
       end
-      if (u_dut.u_used_map.bits_q[index/64][index%64] != busy) begin
-        fail($sformatf("entry map bit %0d", index));
-      end
       if (shadow_valid[index] != busy) fail($sformatf("committed state of entry %0d", index));
       if (busy) begin
         logic [RULE_W-1:0] owner = RULE_W'(serial_rule[cell_serial[index]]);
@@ -720,6 +768,21 @@ module tb_update_engine;
         if (u_dut.u_rule_table.words_q[index] != {ENTRY_W'(ref_base[index]),
                                                   (ENTRY_W+1)'(ref_count[index])}) begin
           fail($sformatf("rule table entry %0d", index));
+        end
+        // neighbours in the region, as the link memories hold them
+        begin
+          int lo = ref_first_bank[index] * BANK_ENTRIES;
+          int hi = (ref_last_bank[index] + 1) * BANK_ENTRIES - 1;
+          int above = find_rule(index + 1, 1, lo, hi);
+          int below = find_rule(index - 1, -1, lo, hi);
+          if (u_dut.u_links.u_next.words_q[index] != {above >= 0, RULE_W'((above >= 0) ? above : 0)}
+              && !(above < 0 && !u_dut.u_links.u_next.words_q[index][RULE_W])) begin
+            fail($sformatf("next link of rule %0d", index));
+          end
+          if (u_dut.u_links.u_prev.words_q[index] != {below >= 0, RULE_W'((below >= 0) ? below : 0)}
+              && !(below < 0 && !u_dut.u_links.u_prev.words_q[index][RULE_W])) begin
+            fail($sformatf("previous link of rule %0d", index));
+          end
         end
         // blocks inside the region and in rule-number order
         if (ref_first_bank[index] != last_first) begin
@@ -824,6 +887,63 @@ module tb_update_engine;
     drain();
   endtask
 
+  // each insert here must be placed the way its comment says
+  task automatic insert_placed(input int bank, input int rule, input int entries,
+                               input placed_e want);
+    insert(0, bank, bank, rule, entries);
+    if (last_placed != want) begin
+      fail($sformatf(
+           "rule %0d placed as %s, the case needs %s", rule, last_placed.name(), want.name()));
+    end
+  endtask
+
+  // the placement policy, each case with its block layout
+  task automatic directed_policy();
+    int chains_before;
+    // 2600 [2599,2600], then 2602 raised from 2582 to the gap start 2601
+    insert_placed(2, 2600, 2, PLACED_ANCHOR);
+    insert_placed(2, 2602, 40, PLACED_LOW);
+    // no gap, and moving 2602 up by 2 costs as much as moving 2600 down by 2
+    insert_placed(2, 2601, 2, PLACED_TIE);
+    // lowered from 2593 so that the rule ends at 2598, below the block of 2600
+    insert_placed(2, 2598, 10, PLACED_HIGH);
+    drain();
+    // moving 2712 and 2713 up costs 10, moving 2700 down by 5 of its 20 entries costs 5
+    insert_placed(2, 2700, 20, PLACED_ANCHOR);
+    insert_placed(2, 2712, 100, PLACED_LOW);
+    insert_placed(2, 2713, 100, PLACED_LOW);
+    insert_placed(2, 2711, 5, PLACED_DOWN);
+    drain();
+    // upward 8, downward 5 over two whole blocks with one free entry between them
+    insert_placed(2, 2300, 3, PLACED_ANCHOR);
+    insert_placed(2, 2304, 2, PLACED_ANCHOR);
+    insert_placed(2, 2306, 60, PLACED_LOW);
+    insert_placed(2, 2365, 60, PLACED_LOW);
+    insert_placed(2, 2305, 4, PLACED_DOWN);
+    drain();
+    // downward would cost 2 but has one free entry below the gap, so the upward split moves 6
+    insert_placed(2, 2050, 2, PLACED_ANCHOR);
+    insert_placed(2, 2052, 50, PLACED_LOW);
+    insert_placed(2, 2053, 50, PLACED_LOW);
+    insert_placed(2, 2051, 3, PLACED_UP_NO_ROOM);
+    drain();
+    delete_all(0, 2, 2);
+    // three free entries above 4000 and eight between 3500 and 3890. Upward costs 3 above and
+    // 7 below, downward costs 10 for 3890 and 2 for 3500.
+    insert_placed(3, 4095, 200, PLACED_HIGH);
+    insert_placed(3, 4090, 3, PLACED_HIGH);
+    insert_placed(3, 4000, 10, PLACED_HIGH);
+    delete_rule(0, 3, 3, 4090);
+    insert_placed(3, 3500, 10, PLACED_ANCHOR);
+    insert_placed(3, 3890, 370, PLACED_HIGH);
+    chains_before = both_chains;
+    insert_placed(3, 3950, 10, PLACED_UP);
+    if (both_chains != chains_before + 1) fail("the upward split did not use both chains");
+    drain();
+    delete_all(0, 3, 3);
+    drain();
+  endtask
+
   function automatic int used_in(input int bank);
     int total = 0;
     for (int index = bank * BANK_ENTRIES; index < (bank + 1) * BANK_ENTRIES; index++) begin
@@ -885,13 +1005,13 @@ module tb_update_engine;
     while (1024 - used_in(1) < 200) delete_rule(0, 1, 1, pick_present(1024, 2047));
     drain();
     insert(0, 1, 1, pick_absent(1024, 2047), 1024 - used_in(1) - 2);
-    while (wait_cycles < 20000 && !(u_dut.state_q inside {UE_COPY_WAIT, UE_BLOCK_COMMIT})) begin
+    while (wait_cycles < 20000 && !(u_dut.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) begin
       @(negedge clk_i);
       wait_cycles++;
     end
-    if (!(u_dut.state_q inside {UE_COPY_WAIT, UE_BLOCK_COMMIT})) fail("no chain to reset in");
+    if (!(u_dut.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) fail("no chain to reset in");
     repeat ($urandom_range(0, 40)) @(negedge clk_i);
-    reset_state = u_dut.state_q.name();
+    reset_state = u_dut.u_move.state_q.name();
     rst_ni = 1'b0;
     hdr_valid = 1'b0;
     entry_valid <= 1'b0;
@@ -999,11 +1119,18 @@ module tb_update_engine;
     $display("directed placement and refusals done, %0d commands", commands_done);
     directed_edges();
     $display("region edge chains done, %0d commands", commands_done);
+    directed_policy();
+    $display("placement policy cases done, %0d commands", commands_done);
     adjacent_regions();
     $display("adjacent regions done, %0d commands", commands_done);
     dense_churn(1500);
     $display("dense churn done, %0d commands, %0d up and %0d down chains, longest %0d blocks",
              commands_done, chains_up, chains_down, longest_chain);
+    $display(
+        "placements: %0d anchored, %0d raised, %0d lowered, %0d upward, %0d ties, %0d downward, %0d upward without room below, %0d on both chains",
+        placed_count[PLACED_ANCHOR], placed_count[PLACED_LOW], placed_count[PLACED_HIGH],
+        placed_count[PLACED_UP], placed_count[PLACED_TIE], placed_count[PLACED_DOWN],
+        placed_count[PLACED_UP_NO_ROOM], both_chains);
     delete_all(0, 0, 0);
     drain();
     table_churn();

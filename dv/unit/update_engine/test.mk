@@ -1,20 +1,32 @@
-TESTS += update_engine
+TESTS += update_engine update_engine_rate
 
 UPDATE_ENGINE_SRC := rtl/ila_pkg.sv rtl/ila_update_engine_pkg.sv rtl/ila_fifo.sv rtl/ila_sram_sp.sv \
-	rtl/ila_update_engine_map.sv rtl/ila_update_engine_walk.sv \
+	rtl/ila_update_engine_map.sv rtl/ila_update_engine_links.sv rtl/ila_update_engine_plan.sv \
+	rtl/ila_update_engine_move.sv \
 	rtl/ila_update_engine_space.sv rtl/ila_update_engine.sv dv/unit/update_engine/tb_update_engine.sv
-UPDATE_ENGINE_COUNTS := $(BUILD)/update_engine/churn_counts.hex
+UPDATE_ENGINE_DIR = $(BUILD)/update_engine
+UPDATE_ENGINE_SIM = $(UPDATE_ENGINE_DIR)/sim
+UPDATE_ENGINE_COUNTS = $(UPDATE_ENGINE_DIR)/churn_counts.hex
 
 .PHONY: build-update_engine test-update_engine test-update_engine_rate
 
-build-update_engine:
-	@mkdir -p $(BUILD)/update_engine
-	$(PYTHON) dv/unit/update_engine/churn_counts.py 6000 11 > $(UPDATE_ENGINE_COUNTS)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_update_engine --Mdir $(BUILD)/update_engine -o sim $(UPDATE_ENGINE_SRC)
+$(UPDATE_ENGINE_SIM): $(UPDATE_ENGINE_SRC) rtl/ila_assert.svh
+	@mkdir -p $(UPDATE_ENGINE_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_update_engine --Mdir $(UPDATE_ENGINE_DIR) -o sim $(UPDATE_ENGINE_SRC)
+
+$(UPDATE_ENGINE_COUNTS): dv/unit/update_engine/churn_counts.py
+	@mkdir -p $(UPDATE_ENGINE_DIR)
+	$(PYTHON) dv/unit/update_engine/churn_counts.py 6000 11 > $@.tmp
+	mv $@.tmp $@
+
+build-update_engine: $(UPDATE_ENGINE_SIM) $(UPDATE_ENGINE_COUNTS)
+
+# both tests share one build, made before either starts
+$(BUILD)/results/update_engine $(BUILD)/results/update_engine_rate: build-update_engine
 
 test-update_engine: build-update_engine
-	$(BUILD)/update_engine/sim +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS)
+	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS)
 
-# the command-rate target on a longer churn, kept out of TESTS while it fails
+# the command-rate target on a longer churn
 test-update_engine_rate: build-update_engine
-	$(BUILD)/update_engine/sim +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS) +churn=4000 +rate_check
+	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS) +churn=4000 +rate_check
