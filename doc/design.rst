@@ -104,21 +104,26 @@ profile places them in.
 Update engine
 -------------
 
-The update engine keeps the rule present map and the entry occupied map in
-flops with a summary level, so neighbour and free-entry searches are priority
-encoders over a summary and one word, clamped to the command's region. The
-rule table (base and count per rule) and the entry mirror (pattern, action and
-rule per entry) are one-port SRAMs that are trusted only where the maps mark
-them valid. The mirror exists because the TCAM macros have no read port, so a
-moved entry is rewritten from its copy.
+The update engine keeps the rule present map in flops with a summary level, so
+the search for a rule's neighbours is a priority encoder over the summary and
+one word, clamped to the command's region. The rule table (base and count per
+rule), two link tables (the next and previous present rule of every present
+rule) and the entry mirror (pattern, action and rule per entry) are one-port
+SRAMs that are trusted only where the present map marks the rule. The mirror
+exists because the TCAM macros have no read port, so a moved entry is
+rewritten from its copy. Per-bank free counts give the region's free entries
+for the FULL check.
 
 An insert that fits its gap is placed near its own rule number, which keeps
 blocks near their natural positions and the free entries spread over the
-region. Otherwise the engine walks the blocks on both sides of the gap, costs
-the upward and the downward split of the shortfall, and moves each block of
-the cheaper chain once by its full displacement, farthest first, with one
-commit change per block. The rule's entries are then written through the write
-slots and committed together.
+region. Otherwise the planner walks the blocks on both sides of the gap
+through the link tables, one rule-table read and one link read per block, and
+costs the upward and the downward split of the shortfall. The mover then moves
+each block of the cheaper chain once by its full displacement, farthest first,
+with min(d, m) entry writes and one commit change per block. The rule's
+entries are written through the write slots and committed together. The links
+of the new rule and its neighbours are written at the insert and repaired at a
+delete, so no step searches a RAM.
 
 Commands and registers
 ----------------------
@@ -150,6 +155,9 @@ Memories
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
    * - Rule table
      - 8,192 x 27
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+   * - Rule links
+     - 2 x 8,192 x 14
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
    * - Commit vector
      - 8,192 bits
