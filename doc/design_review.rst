@@ -79,7 +79,8 @@ last column names the test or run that covers the case.
      - moderate
      - A reduced configuration (``ILA_SMALL_TABLE``) narrows the key and the
        action and shortens the write spacing for the proofs.
-     - Not run yet, see the known issues in the README
+     - ``make formal-ordering`` (order bounded at 30 cycles, atomicity at
+       25, write spacing proven unbounded), ``make test-ordering``
    * - R8
      - Neighbour and free-entry searches cross region edges, so a rule of
        profile 0 is placed in a bank of profile 1 and hit by its lookups.
