@@ -1,0 +1,18 @@
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 600
+
+# units whose own test passes, so their share of the mutants runs in CI
+MUTANT_UNITS += range_encoder key_builder search_arbiter match_resolver action_result \
+	rule_expander update_engine cmd_if reg_block
+
+.PHONY: mutants mutants-draw mutants-prune
+mutants:
+	$(PYTHON) flow/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) \
+		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-draw:
+	$(PYTHON) flow/mutants.py draw --build $(MUTANT_DIR)
+
+mutants-prune:
+	$(PYTHON) flow/mutants.py prune --build $(MUTANT_DIR)

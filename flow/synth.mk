@@ -1,0 +1,25 @@
+SYNTH_DESIGN ?= ila_top
+SYNTH_DIR := $(abspath $(BUILD)/synth)
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_DESIGN)/base
+SYNTH_THREADS ?= 2
+ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	RTL_FILE_LIST=$(abspath $(RTL_F))
+
+# units with their instance names in the top, for the per-unit timing report
+SYNTH_UNITS := u_search_arbiter u_key_builder u_match_resolver u_action_fetch u_result_queue \
+	u_cmd_if u_rule_expander u_update_engine u_reg_block u_write_delay u_commit_delay \
+	u_action_delay g_bank u_reset_sync
+
+# ABC can hang when TMPDIR is a long path, so it is set to /tmp. Warning 1212 flags timing
+# groups on the platform's own output pins and is dropped from the printed log.
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(SYNTH_DIR) DESIGN_NAME=$(SYNTH_DESIGN) NUM_CORES=$(SYNTH_THREADS) \
+		$(SYNTH_RESULTS)/1_2_yosys.v
+	@SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SYNTH_TOP=$(SYNTH_DESIGN) SYNTH_UNITS="$(SYNTH_UNITS)" \
+	SYNTH_LIBS="$$($(ORFS_MAKE) DESIGN_NAME=$(SYNTH_DESIGN) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+		sta -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/timing.log 2>&1; status=$$?; \
+	grep -E '^ +[0-9]+ +[0-9.]+ cells$$|Chip area|sequential' \
+		$(SYNTH_DIR)/reports/asap7/$(SYNTH_DESIGN)/base/synth_stat.txt; \
+	grep -v '^Warning 1212' $(SYNTH_DIR)/timing.log; exit $$status

@@ -1,0 +1,39 @@
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ila_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# sources, the TCAM macro as a black box
+RTL_FILE_LIST ?= $(PROJECT_DIR)/rtl/ila.f
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter %.sv,$(shell cat $(RTL_FILE_LIST)))) \
+	$(PROJECT_DIR)/dv/models/ila_tcam_macro.sv
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
+export VERILOG_DEFINES ?=
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_BLACKBOXES = ila_tcam_macro
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
+export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
+
+# The expander's field-string buffer is a register array of two 2,880-bit banks, flops by
+# design, so the limit is raised to its size. Every larger RAM goes through ila_sram_sp.
+export SYNTH_MEMORY_MAX_BITS = 5760
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for synthesis, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDER_MAP_FILE :=
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
