@@ -1,0 +1,536 @@
+module tb_rule_expander
+  import ila_pkg::*;
+#(
+    parameter int unsigned RangeW = 16
+);
+
+  localparam int unsigned MaxStrings = 2 * RangeW - 2;
+  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned GroupModes = 7;
+
+  typedef logic [ENC_W-1:0] code_t;
+
+  // expected command as the checker sees it
+  typedef struct {
+    rule_hdr_t header;
+    int        entries;
+    int        discard;
+    int        group_mode;
+    int        lo;
+    int        hi;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic cmd_valid;
+  logic cmd_ready;
+  cmd_t cmd;
+  logic hdr_valid;
+  logic hdr_ready;
+  rule_hdr_t hdr;
+  logic entry_valid;
+  logic entry_ready;
+  tern_t entry;
+  logic entry_last;
+  logic entry_discard;
+
+  ila_rule_expander #(
+      .RangeW(RangeW)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_i          (cmd),
+      .hdr_valid_o    (hdr_valid),
+      .hdr_ready_i    (hdr_ready),
+      .hdr_o          (hdr),
+      .entry_valid_o  (entry_valid),
+      .entry_ready_i  (entry_ready),
+      .entry_o        (entry),
+      .entry_last_o   (entry_last),
+      .entry_discard_i(entry_discard)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // encoding of the specification, independent of the design
+  function automatic int chunk_of(int mode);
+    case (mode)
+      2, 5: return 2;
+      3, 6: return 4;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int words_of(int mode);
+    return chunk_of(mode);
+  endfunction
+
+  function automatic code_t key_code(int x, int mode);
+    int c;
+    int m;
+    int chunks;
+    int prev;
+    code_t code;
+    c = chunk_of(mode);
+    m = (1 << c) - 1;
+    chunks = RangeW / c;
+    code = '0;
+    prev = 0;
+    for (int j = 0; j < chunks; j++) begin
+      int v;
+      int u;
+      v = (x >> (RangeW - c * (j + 1))) & m;
+      u = v;
+      if ((mode == 1 || mode >= 4) && j > 0 && (prev % 2) == 1) u = m - v;
+      code = (code << m) | ((code_t'(1) << u) - 1);
+      prev = v;
+    end
+    return code;
+  endfunction
+
+  // stimulus file
+  int fd;
+  string vectors;
+  string test_name;
+  int gap_pct;
+  int entry_ready_pct;
+  int hdr_ready_pct;
+  bit file_done;
+  int rule_serial;
+
+  cmd_t send_q[$];
+  expect_t expect_q[$];
+  tern_t expect_entry_q[$];
+
+  // field strings read for the command being built
+  code_t str_value[NUM_RANGES][MaxStrings];
+  code_t str_care[NUM_RANGES][MaxStrings];
+  int str_count[NUM_RANGES];
+
+  function automatic void fail(string msg);
+    $display("FAIL tb_rule_expander: %s", msg);
+    $fatal(1, msg);
+  endfunction
+
+  function automatic int scan_int();
+    int value;
+    if ($fscanf(fd, "%d", value) != 1) fail("vector file: integer expected");
+    return value;
+  endfunction
+
+  // expected header, and the strings of every enabled field of an OK insert
+  function automatic void read_expected(cmd_t c, int discard, int group_mode);
+    expect_t e;
+    string tag;
+    int status;
+    int field;
+    int n;
+    int counts[NUM_RANGES];
+    if ($fscanf(fd, " %s", tag) != 1 || tag != "H") fail("vector file: H expected");
+    status = scan_int();
+    e.entries = scan_int();
+    for (int f = 0; f < NUM_RANGES; f++) counts[f] = scan_int();
+    e.header.opcode = c.opcode;
+    e.header.raw_opcode = c.raw_opcode;
+    e.header.status = status_e'(status);
+    e.header.profile = c.profile;
+    e.header.rule = c.rule;
+    e.header.action = c.action;
+    e.header.entries = COUNT_W'(e.entries);
+    for (int f = 0; f < NUM_RANGES; f++) e.header.field_count[f] = FIELD_COUNT_W'(counts[f]);
+    e.header.first_bank = c.snapshot.first_bank;
+    e.header.last_bank = c.snapshot.last_bank;
+    e.discard = discard;
+    e.group_mode = group_mode;
+    e.lo = int'(c.ranges[0].lo);
+    e.hi = int'(c.ranges[0].hi);
+    if (!(status == ST_OK && c.opcode == OP_INSERT)) begin
+      e.entries = 0;
+      expect_q.push_back(e);
+      return;
+    end
+    for (int f = 0; f < NUM_RANGES; f++) str_count[f] = 1;
+    for (int f = 0; f < NUM_RANGES; f++) begin
+      if (!c.snapshot.ranges[f].enable) continue;
+      if ($fscanf(fd, " %s", tag) != 1 || tag != "S") fail("vector file: S expected");
+      field = scan_int();
+      n = scan_int();
+      if (field != f || n < 1 || n > int'(MaxStrings)) fail("vector file: bad S line");
+      str_count[f] = n;
+      for (int i = 0; i < n; i++) begin
+        if ($fscanf(fd, " %h %h", str_value[f][i], str_care[f][i]) != 2) begin
+          fail("vector file: string expected");
+        end
+      end
+    end
+    if (str_count[0] * str_count[1] * str_count[2] != e.entries) fail("vector file: count");
+    expect_q.push_back(e);
+    // cross product, highest-numbered field fastest
+    for (int i0 = 0; i0 < str_count[0]; i0++) begin
+      for (int i1 = 0; i1 < str_count[1]; i1++) begin
+        for (int i2 = 0; i2 < str_count[2]; i2++) begin
+          tern_t t;
+          int index[NUM_RANGES];
+          index[0] = i0;
+          index[1] = i1;
+          index[2] = i2;
+          t = c.pattern;
+          for (int word = 0; word < int'(KEY_WORDS); word++) begin
+            int sel;
+            int f;
+            int k;
+            sel = int'(c.snapshot.key_sel[word]);
+            if (sel < 32 || sel > 43) continue;
+            f = (sel - 32) / 4;
+            k = (sel - 32) % 4;
+            if (!c.snapshot.ranges[f].enable || k >= words_of(int'(c.snapshot.ranges[f].mode)))
+              continue;
+            t.value[16*word+:16] = str_value[f][index[f]][16*k+:16];
+            t.care[16*word+:16]  = str_care[f][index[f]][16*k+:16];
+          end
+          expect_entry_q.push_back(t);
+        end
+      end
+    end
+  endfunction
+
+  function automatic cmd_t blank_command();
+    cmd_t c;
+    c = '0;
+    c.opcode = OP_INSERT;
+    c.raw_opcode = 4'(OP_INSERT);
+    c.status = ST_OK;
+    c.snapshot.enable = 1'b1;
+    c.snapshot.budget = COUNT_W'(BUDGET_RESET);
+    for (int word = 0; word < int'(KEY_WORDS); word++) c.snapshot.key_sel[word] = SEL_ZERO;
+    return c;
+  endfunction
+
+  // read the next group or command of the file into the send queue
+  function automatic void read_next();
+    string tag;
+    if ($fscanf(fd, " %s", tag) != 1) fail("vector file: ended without E");
+    if (tag == "E") begin
+      file_done = 1'b1;
+    end else if (tag == "R") begin
+      gap_pct = scan_int();
+      entry_ready_pct = scan_int();
+      hdr_ready_pct = scan_int();
+    end else if (tag == "X") begin
+      int lo;
+      int hi;
+      lo = scan_int();
+      hi = scan_int();
+      for (int mode = 0; mode < int'(GroupModes); mode++) begin
+        cmd_t c;
+        c = blank_command();
+        c.rule = RULE_W'(rule_serial);
+        c.action = ACTION_W'(rule_serial);
+        rule_serial++;
+        c.ranges[0].lo = RANGE_W'(lo);
+        c.ranges[0].hi = RANGE_W'(hi);
+        c.snapshot.ranges[0].enable = 1'b1;
+        c.snapshot.ranges[0].mode = mode_e'(mode);
+        for (int k = 0; k < 4; k++) c.snapshot.key_sel[k] = SEL_W'(32 + k);
+        send_q.push_back(c);
+        read_expected(c, -1, mode);
+      end
+    end else if (tag == "C") begin
+      cmd_t c;
+      logic [63:0] action;
+      logic [KEY_W-1:0] value;
+      logic [KEY_W-1:0] care;
+      int discard;
+      c = blank_command();
+      c.opcode = opcode_e'(scan_int());
+      c.raw_opcode = 4'(scan_int());
+      c.status = status_e'(scan_int());
+      c.profile = PROFILE_W'(scan_int());
+      c.rule = RULE_W'(scan_int());
+      if ($fscanf(fd, " %h %h %h", action, value, care) != 3) fail("vector file: C line");
+      c.action = action;
+      c.pattern.value = value;
+      c.pattern.care = care;
+      c.snapshot.budget = COUNT_W'(scan_int());
+      c.snapshot.first_bank = BANK_SEL_W'(scan_int());
+      c.snapshot.last_bank = BANK_SEL_W'(scan_int());
+      for (int f = 0; f < NUM_RANGES; f++) begin
+        c.snapshot.ranges[f].enable = 1'(scan_int());
+        c.snapshot.ranges[f].mode   = mode_e'(scan_int());
+        c.snapshot.ranges[f].source = FV_SEL_W'(f);
+      end
+      for (int f = 0; f < NUM_RANGES; f++) begin
+        c.ranges[f].lo = RANGE_W'(scan_int());
+        c.ranges[f].hi = RANGE_W'(scan_int());
+      end
+      for (int word = 0; word < int'(KEY_WORDS); word++) begin
+        c.snapshot.key_sel[word] = SEL_W'(scan_int());
+      end
+      discard = scan_int();
+      send_q.push_back(c);
+      read_expected(c, discard, -1);
+    end else begin
+      fail({"vector file: unknown line ", tag});
+    end
+  endfunction
+
+  // group checks on what the design emitted
+  code_t group_value[GroupModes][$];
+  code_t group_care[GroupModes][$];
+  int group_count[GroupModes];
+  int groups_checked;
+  longint values_checked;
+
+  function automatic void check_coverage(int mode, int lo, int hi);
+    int top;
+    int samples[$];
+    top = (1 << RangeW) - 1;
+    if (RangeW <= 8) begin
+      for (int x = 0; x <= top; x++) samples.push_back(x);
+    end else begin
+      samples = '{0, top, lo, hi, top / 2, top / 2 + 1};
+      if (lo > 0) samples.push_back(lo - 1);
+      if (hi < top) samples.push_back(hi + 1);
+      for (int i = 0; i < 24; i++) samples.push_back(int'($urandom_range(top, 0)));
+      for (int i = 0; i < 8; i++) samples.push_back(lo + int'($urandom_range(hi - lo, 0)));
+    end
+    foreach (samples[i]) begin
+      code_t code;
+      bit hit;
+      int x;
+      x = samples[i];
+      code = key_code(x, mode);
+      hit = 1'b0;
+      foreach (group_value[mode][s]) begin
+        if (((code ^ group_value[mode][s]) & group_care[mode][s]) == '0) hit = 1'b1;
+      end
+      if (hit != (x >= lo && x <= hi)) begin
+        fail($sformatf(
+             "mode %0d [%0d, %0d]: value %0d %s",
+             mode,
+             lo,
+             hi,
+             x,
+             hit ? "matches outside the range" : "inside the range matches no entry"
+             ));
+      end
+      values_checked++;
+    end
+  endfunction
+
+  function automatic void check_group(int lo, int hi);
+    for (int mode = 0; mode < int'(GroupModes); mode++) check_coverage(mode, lo, hi);
+    if (group_count[5] > group_count[2] || group_count[6] > group_count[3]
+        || group_count[4] > group_count[0]) begin
+      fail($sformatf("[%0d, %0d]: CGFE count above DIRPE at the same chunk", lo, hi));
+    end
+    if (group_count[4] > group_count[1] || group_count[5] > group_count[1]
+        || group_count[6] > group_count[1]) begin
+      fail($sformatf("[%0d, %0d]: CGFE count above SRGE", lo, hi));
+    end
+    if (group_value[4] != group_value[1] || group_care[4] != group_care[1]) begin
+      fail($sformatf("[%0d, %0d]: CGFE at chunk 1 differs from SRGE", lo, hi));
+    end
+    groups_checked++;
+  endfunction
+
+  // driver and checker, sampled at the rising edge
+  bit have_cmd;
+  bit in_entries;
+  expect_t current;
+  int seen;
+  int idle_cycles;
+  longint cycles;
+  int commands_done;
+  longint entries_done;
+  int overlaps;
+  int overlap_writes;
+  longint accept_cycle_q[$];
+  longint count_cycles_q[$];
+  longint count_start;
+  longint longest_alone;
+  longint longest_mode[GroupModes];
+  ila_rule_expander_pkg::count_state_e count_state_seen;
+  longint max_latency;
+  int discards;
+  int min_overlaps;
+  bit discard_done;
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vectors)) fail("no +vectors file");
+    if (!$value$plusargs("min_overlaps=%d", min_overlaps)) min_overlaps = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "rule_expander";
+    fd = $fopen(vectors, "r");
+    if (fd == 0) fail({"cannot open ", vectors});
+    gap_pct = 20;
+    entry_ready_pct = 80;
+    hdr_ready_pct = 80;
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    hdr_ready = 1'b0;
+    entry_ready = 1'b0;
+    entry_discard = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  function automatic void finish_command();
+    longint latency;
+    void'(expect_q.pop_front());
+    latency = cycles - accept_cycle_q.pop_front();
+    // accept, count, hand over, header, two pipeline stages and one entry per cycle
+    if (count_cycles_q.size() != 0) begin
+      longint alone;
+      alone = count_cycles_q.pop_front() + 4 + longint'(current.entries);
+      if (alone > longest_alone) longest_alone = alone;
+      if (current.group_mode >= 0 && alone > longest_mode[current.group_mode]) begin
+        longest_mode[current.group_mode] = alone;
+      end
+    end
+    if (latency > max_latency) max_latency = latency;
+    in_entries = 1'b0;
+    commands_done++;
+    if (current.group_mode >= 0) begin
+      group_count[current.group_mode] = int'(current.header.field_count[0]);
+      if (current.group_mode == int'(GroupModes) - 1) check_group(current.lo, current.hi);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit progress;
+      progress = 1'b0;
+      cycles++;
+
+      // command stream
+      if (cmd_valid && cmd_ready) begin
+        accept_cycle_q.push_back(cycles);
+        progress = 1'b1;
+        have_cmd = 1'b0;
+        if (in_entries || hdr_valid) overlaps++;
+      end
+      while (!have_cmd && !file_done) begin
+        if (send_q.size() == 0) read_next();
+        if (send_q.size() != 0) begin
+          cmd <= send_q.pop_front();
+          have_cmd = 1'b1;
+        end
+      end
+      if (cmd_valid && cmd_ready) cmd_valid <= 1'b0;
+      if (have_cmd && !(cmd_valid && !cmd_ready)) begin
+        cmd_valid <= ($urandom_range(99, 0) >= gap_pct);
+      end
+
+      if (hdr_valid && in_entries) fail("header offered while entries are outstanding");
+      if (entry_valid && !in_entries) fail("entry offered outside a rule");
+
+      // discard pulse lasts one cycle, the rest of the rule is dropped
+      if (entry_discard) begin
+        int drop;
+        drop = current.entries - seen;
+        repeat (drop) void'(expect_entry_q.pop_front());
+        discards++;
+        finish_command();
+        progress = 1'b1;
+      end
+
+      // headers
+      if (hdr_valid && hdr_ready) begin
+        progress = 1'b1;
+        if (expect_q.size() == 0) fail("unexpected header");
+        current = expect_q[0];
+        if (hdr !== current.header) begin
+          fail($sformatf(
+               "header of rule %0d: got %p, expected %p", current.header.rule, hdr, current.header
+               ));
+        end
+        if (current.entries > 0) begin
+          in_entries = 1'b1;
+          seen = 0;
+          discard_done = 1'b0;
+          for (int mode = 0; mode < int'(GroupModes); mode++) begin
+            if (current.group_mode == mode) begin
+              group_value[mode].delete();
+              group_care[mode].delete();
+            end
+          end
+        end else begin
+          finish_command();
+        end
+      end
+
+      // entries
+      if (entry_valid && entry_ready && !entry_discard) begin
+        tern_t want;
+        progress = 1'b1;
+        want = expect_entry_q.pop_front();
+        if (entry !== want) begin
+          fail($sformatf(
+               "entry %0d of rule %0d differs: got %h, expected %h",
+               seen,
+               current.header.rule,
+               entry,
+               want
+               ));
+        end
+        seen++;
+        entries_done++;
+        if (entry_last !== (seen == current.entries)) fail("entry_last_o misplaced");
+        if (current.group_mode >= 0) begin
+          group_value[current.group_mode].push_back(entry.value[ENC_W-1:0]);
+          group_care[current.group_mode].push_back(entry.care[ENC_W-1:0]);
+        end
+        if (seen == current.entries) finish_command();
+      end
+
+      entry_discard <= 1'b0;
+      entry_ready <= ($urandom_range(99, 0) < entry_ready_pct);
+      hdr_ready <= ($urandom_range(99, 0) < hdr_ready_pct);
+      if (in_entries && current.discard >= 0 && seen == current.discard && !discard_done
+          && !entry_discard) begin
+        entry_discard <= 1'b1;
+        entry_ready   <= 1'b0;
+        discard_done = 1'b1;
+      end
+
+      // counting time of each command, read inside the design for the proof bound
+      if (cmd_valid && cmd_ready) count_start = cycles;
+      if (dut.count_state_q == ila_rule_expander_pkg::COUNT_DONE
+          && dut.count_state_q != count_state_seen) begin
+        count_cycles_q.push_back(cycles - count_start);
+      end
+      count_state_seen = dut.count_state_q;
+
+      // strings of the next rule written while this rule's entries are emitted
+      if (in_entries && dut.gen_string_valid) overlap_writes++;
+
+      idle_cycles = progress ? 0 : idle_cycles + 1;
+      if (idle_cycles > int'(Watchdog)) fail("watchdog: no progress");
+
+      if (file_done && !have_cmd && !cmd_valid && expect_q.size() == 0) begin
+        if (expect_entry_q.size() != 0) fail("expected entries left over");
+        if (overlap_writes < min_overlaps) begin
+          fail($sformatf(
+               "only %0d strings were counted during an emission, %0d needed",
+               overlap_writes,
+               min_overlaps
+               ));
+        end
+        $display("commands %0d, entries %0d, groups %0d, values %0d, discards %0d", commands_done,
+                 entries_done, groups_checked, values_checked, discards);
+        $display("taken during an emission %0d, strings counted during an emission %0d", overlaps,
+                 overlap_writes);
+        $display("cycles %0d, longest from command to last entry %0d", cycles, max_latency);
+        $display("longest expansion of a command alone %0d cycles, by mode %p", longest_alone,
+                 longest_mode);
+        $display("PASS %s", test_name);
+        $finish;
+      end
+    end
+  end
+
+endmodule

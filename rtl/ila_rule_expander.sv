@@ -1,0 +1,355 @@
+`include "ila_assert.svh"
+
+module ila_rule_expander
+  import ila_pkg::*;
+  import ila_rule_expander_pkg::*;
+#(
+    parameter int unsigned RangeW = 16
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      cmd_valid_i,
+    output logic      cmd_ready_o,
+    input  cmd_t      cmd_i,
+    output logic      hdr_valid_o,
+    input  logic      hdr_ready_i,
+    output rule_hdr_t hdr_o,
+    output logic      entry_valid_o,
+    input  logic      entry_ready_i,
+    output tern_t     entry_o,
+    output logic      entry_last_o,
+    input  logic      entry_discard_i
+);
+
+  if (RangeW % 4 != 0 || RangeW < 4 || RangeW > RANGE_W) begin : g_bad_width
+    $error("ila_rule_expander: RangeW must be a multiple of 4 from 4 to RANGE_W");
+  end
+
+  localparam int unsigned Strings = 2 * RangeW - 2;
+  localparam int unsigned IndexW = $clog2(Strings);
+  localparam int unsigned FieldW = $clog2(NUM_RANGES);
+
+  count_state_e count_state_q, count_state_d;
+  record_t   count_q;
+  emission_t counted;
+  status_e status_q, status_d;
+  logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts_q, counts_d;
+  logic [FieldW-1:0] field_q, field_d;
+  logic [FIELD_COUNT_W-1:0] strings_q, strings_d;
+  logic [COUNT_W-1:0] product_q, product_d;
+  logic bank_q;
+
+  emit_state_e emit_state_q, emit_state_d;
+  emission_t emit_q;
+
+  logic cmd_take;
+  logic handoff;
+  logic gen_start;
+  logic gen_busy;
+  logic gen_done;
+  logic gen_string_valid;
+  logic [2*RangeW-1:0] gen_string;
+  logic field_enable;
+  mode_e field_mode;
+  range_t field_range;
+
+  logic emit_start;
+  logic emit_busy;
+  logic emit_done;
+  chunk_e [NUM_RANGES-1:0] emit_chunks;
+  logic [NUM_RANGES-1:0][IndexW-1:0] read_index;
+  logic [NUM_RANGES-1:0][2*RangeW-1:0] read_string;
+
+  // intake
+  logic [NUM_RANGES-1:0] inverted;
+  record_t taken;
+  logic [NUM_RANGES-1:0] snapshot_enable;
+  mode_e [NUM_RANGES-1:0] snapshot_mode;
+
+  for (genvar field = 0; field < NUM_RANGES; field++) begin : g_inverted
+    assign inverted[field] = cmd_i.snapshot.ranges[field].enable
+        && (cmd_i.ranges[field].lo[RangeW-1:0] > cmd_i.ranges[field].hi[RangeW-1:0]);
+  end
+
+  always_comb begin
+    for (int unsigned field = 0; field < NUM_RANGES; field++) begin
+      snapshot_enable[field] = cmd_i.snapshot.ranges[field].enable;
+      snapshot_mode[field]   = cmd_i.snapshot.ranges[field].mode;
+    end
+  end
+
+  always_comb begin
+    taken = '0;
+    taken.header.opcode = cmd_i.opcode;
+    taken.header.raw_opcode = cmd_i.raw_opcode;
+    taken.header.status = cmd_i.status;
+    if (cmd_i.opcode == OP_INSERT && cmd_i.status == ST_OK && |inverted) begin
+      taken.header.status = ST_RANGE;
+    end
+    taken.header.profile = cmd_i.profile;
+    taken.header.rule = cmd_i.rule;
+    taken.header.action = cmd_i.action;
+    taken.header.first_bank = cmd_i.snapshot.first_bank;
+    taken.header.last_bank = cmd_i.snapshot.last_bank;
+    taken.pattern = cmd_i.pattern;
+    for (int unsigned word = 0; word < KEY_WORDS; word++) begin
+      taken.place[word] = place_word(cmd_i.snapshot.key_sel[word], snapshot_enable, snapshot_mode);
+    end
+    taken.fields = cmd_i.snapshot.ranges;
+    taken.ranges = cmd_i.ranges;
+    taken.budget = cmd_i.snapshot.budget;
+  end
+
+  assign cmd_ready_o = (count_state_q == COUNT_IDLE);
+  assign cmd_take = cmd_valid_i && cmd_ready_o;
+  assign handoff = (count_state_q == COUNT_DONE) && (emit_state_q == EMIT_IDLE);
+
+  always_comb begin
+    field_enable = count_q.fields[0].enable;
+    field_mode   = count_q.fields[0].mode;
+    field_range  = count_q.ranges[0];
+    for (int unsigned field = 1; field < NUM_RANGES; field++) begin
+      if (32'(field_q) == field) begin
+        field_enable = count_q.fields[field].enable;
+        field_mode   = count_q.fields[field].mode;
+        field_range  = count_q.ranges[field];
+      end
+    end
+  end
+
+  // counting pass
+  always_comb begin
+    count_state_d = count_state_q;
+    status_d = status_q;
+    counts_d = counts_q;
+    field_d = field_q;
+    strings_d = strings_q;
+    product_d = product_q;
+    gen_start = 1'b0;
+
+    if (gen_string_valid) begin
+      strings_d = strings_q + 1'b1;
+    end
+
+    unique case (count_state_q)
+      COUNT_IDLE: begin
+        if (cmd_take) begin
+          status_d  = taken.header.status;
+          counts_d  = '0;
+          field_d   = '0;
+          product_d = COUNT_W'(1);
+          if (taken.header.opcode == OP_INSERT && taken.header.status == ST_OK) begin
+            count_state_d = COUNT_START;
+          end else begin
+            count_state_d = COUNT_DONE;
+          end
+        end
+      end
+
+      COUNT_START: begin
+        strings_d = '0;
+        if (field_enable) begin
+          gen_start = 1'b1;
+          count_state_d = COUNT_WAIT;
+        end else begin
+          for (int unsigned field = 0; field < NUM_RANGES; field++) begin
+            if (32'(field_q) == field) counts_d[field] = FIELD_COUNT_W'(1);
+          end
+          if (32'(field_q) == NUM_RANGES - 1) begin
+            count_state_d = COUNT_CHECK;
+          end else begin
+            field_d = field_q + 1'b1;
+          end
+        end
+      end
+
+      COUNT_WAIT: begin
+        if (gen_done) begin
+          for (int unsigned field = 0; field < NUM_RANGES; field++) begin
+            if (32'(field_q) == field) counts_d[field] = strings_q;
+          end
+          product_d = COUNT_W'(product_q * strings_q);
+          if (32'(field_q) == NUM_RANGES - 1) begin
+            count_state_d = COUNT_CHECK;
+          end else begin
+            field_d = field_q + 1'b1;
+            count_state_d = COUNT_START;
+          end
+        end
+      end
+
+      COUNT_CHECK: begin
+        if (product_q > count_q.budget) begin
+          status_d = ST_BUDGET;
+        end
+        count_state_d = COUNT_DONE;
+      end
+
+      default: begin
+        if (handoff) begin
+          count_state_d = COUNT_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_state_q <= COUNT_IDLE;
+      status_q <= ST_OK;
+      counts_q <= '0;
+      field_q <= '0;
+      strings_q <= '0;
+      product_q <= '0;
+      bank_q <= 1'b0;
+    end else begin
+      count_state_q <= count_state_d;
+      status_q <= status_d;
+      counts_q <= counts_d;
+      field_q <= field_d;
+      strings_q <= strings_d;
+      product_q <= product_d;
+      if (handoff) begin
+        bank_q <= !bank_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_take) begin
+      count_q <= taken;
+    end
+  end
+
+  // counts of OK and BUDGET inserts, zero for every other command
+  always_comb begin
+    counted.header = count_q.header;
+    counted.header.status = status_q;
+    counted.pattern = count_q.pattern;
+    counted.place = count_q.place;
+    for (int unsigned field = 0; field < NUM_RANGES; field++) begin
+      counted.modes[field] = count_q.fields[field].mode;
+    end
+    counted.bank = bank_q;
+    if (count_q.header.opcode == OP_INSERT && (status_q == ST_OK || status_q == ST_BUDGET)) begin
+      counted.header.entries = product_q;
+      counted.header.field_count = counts_q;
+    end
+  end
+
+  ila_rule_expander_gen #(
+      .RangeW(RangeW)
+  ) u_gen (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (gen_start),
+      .reflected_i   (mode_reflected(field_mode)),
+      .chunk_i       (mode_chunk(field_mode)),
+      .lo_i          (field_range.lo[RangeW-1:0]),
+      .hi_i          (field_range.hi[RangeW-1:0]),
+      .busy_o        (gen_busy),
+      .done_o        (gen_done),
+      .string_valid_o(gen_string_valid),
+      .string_o      (gen_string)
+  );
+
+  // the counting pass writes the bank that emission does not read
+  ila_rule_expander_buffer #(
+      .RangeW(RangeW),
+      .IndexW(IndexW)
+  ) u_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (gen_string_valid && (32'(strings_q) < Strings)),
+      .write_bank_i  (bank_q),
+      .write_field_i (2'(field_q)),
+      .write_index_i (IndexW'(strings_q)),
+      .write_string_i(gen_string),
+      .read_bank_i   (emit_q.bank),
+      .read_index_i  (read_index),
+      .read_string_o (read_string)
+  );
+
+  // emission
+  always_comb begin
+    emit_state_d = emit_state_q;
+    emit_start   = 1'b0;
+    unique case (emit_state_q)
+      EMIT_IDLE: begin
+        if (handoff) emit_state_d = EMIT_HEADER;
+      end
+      EMIT_HEADER: begin
+        if (hdr_ready_i) begin
+          if (emit_q.header.opcode == OP_INSERT && emit_q.header.status == ST_OK) begin
+            emit_start   = 1'b1;
+            emit_state_d = EMIT_ENTRIES;
+          end else begin
+            emit_state_d = EMIT_IDLE;
+          end
+        end
+      end
+      default: begin
+        if (emit_done) emit_state_d = EMIT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_state_q <= EMIT_IDLE;
+    end else begin
+      emit_state_q <= emit_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff) begin
+      emit_q <= counted;
+    end
+  end
+
+  for (genvar field = 0; field < NUM_RANGES; field++) begin : g_chunk
+    assign emit_chunks[field] = mode_chunk(emit_q.modes[field]);
+  end
+
+  ila_rule_expander_emit #(
+      .RangeW(RangeW),
+      .IndexW(IndexW)
+  ) u_emit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (emit_start),
+      .counts_i     (emit_q.header.field_count),
+      .chunks_i     (emit_chunks),
+      .place_i      (emit_q.place),
+      .pattern_i    (emit_q.pattern),
+      .read_index_o (read_index),
+      .read_string_i(read_string),
+      .entry_valid_o(entry_valid_o),
+      .entry_ready_i(entry_ready_i),
+      .entry_o      (entry_o),
+      .entry_last_o (entry_last_o),
+      .discard_i    (entry_discard_i && (emit_state_q == EMIT_ENTRIES)),
+      .busy_o       (emit_busy),
+      .done_o       (emit_done)
+  );
+
+  assign hdr_valid_o = (emit_state_q == EMIT_HEADER);
+  assign hdr_o = emit_q.header;
+
+  `ILA_ASSERT_KNOWN(CountStateKnown, count_state_q, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(EmitStateKnown, emit_state_q, clk_i, rst_ni)
+  // the sampled-value check reads the reset as a synchronous disable
+  /* verilator lint_off SYNCASYNCNET */
+  `ILA_ASSERT_STABLE(HeaderStable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+  `ILA_ASSERT(BanksApart, gen_string_valid && (emit_state_q != EMIT_IDLE) |-> bank_q != emit_q.bank,
+              clk_i, rst_ni)
+  `ILA_ASSERT(FieldStringsBounded, gen_string_valid |-> 32'(strings_q) < Strings, clk_i, rst_ni)
+  `ILA_ASSERT(EntriesOnlyInEmission, entry_valid_o |-> emit_state_q == EMIT_ENTRIES, clk_i, rst_ni)
+  `ILA_ASSERT(DiscardAfterHeader, entry_discard_i |-> emit_state_q == EMIT_ENTRIES, clk_i, rst_ni)
+  `ILA_ASSERT(GenOnlyWhileCounting, gen_busy |-> count_state_q == COUNT_WAIT, clk_i, rst_ni)
+  `ILA_ASSERT(EmitIdleWhenFree, emit_state_q != EMIT_ENTRIES |-> !emit_busy, clk_i, rst_ni)
+  `ILA_COVER(CountDuringEmission, gen_string_valid && entry_valid_o, clk_i, rst_ni)
+
+endmodule
