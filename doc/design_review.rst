@@ -24,8 +24,9 @@ last column names the test or run that covers the case.
      - serious
      - Unreflected modes run DIRPE's own split, with no reflected extension
        and no partial encoding. The specification gives both case tables.
-     - ``make test-rule_expander`` (exhaustive 8-bit ranges in all seven
-       modes, [1, 65534] in every mode), ``make test-top_match``,
+     - ``make test-rule_expander_w8`` (every 8-bit range in all seven
+       modes), ``make test-rule_expander`` ([1, 65534] in every mode),
+       ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]), ``make test-top_ranges``,
        ``make formal-expander``
    * - R2
      - The next rule's counting pass overwrites the only string buffer while
@@ -39,7 +40,7 @@ last column names the test or run that covers the case.
        in favour of the command. Table checks run when the engine starts the
        command.
      - ``make test-rule_expander`` (back-to-back rules under backpressure),
-       ``make test-top_back_to_back``, ``make test-top_profile``,
+       ``make test-top_back2back``, ``make test-top_profile``,
        ``make test-reg_block``
    * - R3
      - With a lookup offered every cycle, an arbiter placed after key
@@ -64,15 +65,20 @@ last column names the test or run that covers the case.
      - moderate
      - The macro compares against the array as it stands in the cycle the key
        is presented, and the macro model checks this.
-     - ``make test-tcam_bank``, ``make test-top_write_after_search``
+     - ``make test-tcam_bank``, ``make test-top_r5_write``
    * - R6
      - One-entry move steps cost one write per block crossed per free entry,
        about 530 moves for an arbitrary-by-arbitrary insert, and the command
        rate falls below one million a second.
      - serious
      - Each block of a chain moves once by its full displacement, with
-       min(d, m) writes and one commit change.
-     - ``make test-update_engine``, ``make test-top_churn``
+       min(d, m) writes and one commit change. Measured on the churn, placing
+       every rule in the middle of its gap and always taking the shortfall
+       from above still cost 120 to 450 moves per insert, because free
+       entries drifted to one end of the region. A rule is now placed near its
+       own rule number, and a chain takes the cheaper of the upward and
+       downward split, which brings an insert to about 50 entry writes.
+     - ``make test-update_engine_rate``, ``make test-top_churn``
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -88,7 +94,7 @@ last column names the test or run that covers the case.
      - Every search is clamped to the command's region, and no chain crosses
        a region edge.
      - ``make test-update_engine`` (adjacent regions, chains to a region
-       edge), ``make test-top_profiles``
+       edge), ``make test-top_back2back`` (adjacent regions, chains to both edges)
    * - D1
      - After a 20-cycle stall of the result port, 32 lookups stay
        outstanding, and every later lookup takes about 32 cycles although the
@@ -96,7 +102,7 @@ last column names the test or run that covers the case.
      - serious
      - At most 13 lookups are outstanding, one more than the 12-cycle
        pipeline, so the backlog drains as soon as the port is ready.
-     - ``make test-search_arbiter``, ``make test-top_stall_latency``
+     - ``make test-search_arbiter``, ``make test-top_stall``
    * - D2
      - A disabled profile's stale region covers another profile's live rules,
        which blocks a legal region change and lets a lookup naming the
@@ -105,7 +111,7 @@ last column names the test or run that covers the case.
      - A disabled profile owns no bank. Its settings can be written freely,
        and its lookups search nothing and miss.
      - ``make test-reg_block``, ``make test-key_builder``,
-       ``make test-top_profile``
+       ``make test-top_disabled_region``
    * - D3
      - A profile write applied just after the last delete changes the key of
        a lookup that still sees the deleted rule, so the lookup returns the
@@ -113,4 +119,4 @@ last column names the test or run that covers the case.
      - moderate
      - A profile write takes effect only after every commit change that
        entered before it has reached the match resolver.
-     - ``make test-reg_block``, ``make test-top_profile_after_delete``
+     - ``make test-reg_block``, ``make test-top_write_offset``

@@ -1,4 +1,5 @@
-TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset churn
+TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset churn \
+	disabled_region
 TOP_TESTS := $(addprefix top_,$(TOP_CASES))
 TESTS += $(TOP_TESTS)
 
@@ -19,6 +20,7 @@ TOP_SEED_reset := 18
 TOP_SEED_stall := 19
 TOP_SEED_write_offset := 20
 TOP_SEED_churn := 21
+TOP_SEED_disabled_region := 22
 
 # measuring tests run with every ready held high
 TOP_ARGS_stall := +always_ready

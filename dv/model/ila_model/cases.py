@@ -19,6 +19,7 @@ SEED_R5_WRITE = 0x5EED0007
 SEED_RESET = 0x5EED0008
 SEED_STALL = 0x5EED0009
 SEED_WRITE_OFFSET = 0x5EED000A
+SEED_DISABLED_REGION = 0x5EED000B
 
 
 def prf(profile, offset):
@@ -851,6 +852,40 @@ def placement_cost(commands, seed=None):
     return placement_line(inserts)
 
 
+# a disabled profile owns no bank, whatever its region register says
+
+def case_disabled_region(seed=SEED_DISABLED_REGION):
+    s = Scenario("a disabled profile's old region neither blocks changes nor searches", seed)
+    w = s.writer
+    s.setup(1, 4, 7, [(enc.MODE_PREFIX, 0), None, None], {0: encoded(0, 0)})
+    w.sync()
+    w.comment("profile 1 is disabled with its region register still at banks 4 to 7")
+    s.disable(1)
+    w.rd(prf(1, dev.PRF_CTRL))
+    w.comment("profile 0 takes banks 4 and 5 and holds a catch-all rule")
+    s.setup(0, 4, 5, [(enc.MODE_PREFIX, 0), None, None], {0: encoded(0, 0)})
+    s.insert(0, 4100, [(0, 65535)])
+    w.sync()
+    w.comment("profile 1 moves to banks 6 and 7 while disabled, which is accepted")
+    s.expect(w.cfg(prf(1, dev.PRF_CTRL), ctrl_value(6, 7, enable=False)), 0, "region write")
+    for words in ({0: 80}, {0: 0}, {0: 65535}):
+        s.lookup(1, words)
+        s.lookup(0, words)
+    w.sync()
+    w.comment("a region over profile 0's banks stays refused once enabled")
+    s.expect(w.cfg(prf(1, dev.PRF_CTRL), ctrl_value(5, 7)), 2, "overlapping enable")
+    s.expect(w.cfg(prf(1, dev.PRF_CTRL), ctrl_value(6, 7)), 0, "enable write")
+    s.insert(1, 6200, [(10, 20)])
+    w.sync()
+    for words in ({0: 15}, {0: 21}):
+        s.lookup(1, words)
+        s.lookup(0, words)
+    w.sync()
+    for address in (prf(1, dev.PRF_CTRL), dev.REG_ERROR):
+        w.rd(address)
+    return s
+
+
 CASES = {
     "ranges": case_ranges,
     "fields": case_fields,
@@ -863,4 +898,5 @@ CASES = {
     "stall": case_stall,
     "write_offset": case_write_offset,
     "churn": case_churn,
+    "disabled_region": case_disabled_region,
 }
