@@ -335,18 +335,24 @@ module ila_update_engine
 
       UE_NEW_ENTRY: begin
         if (entry_take) begin
-          state_d = UE_NEW_WAIT;
+          state_d = UE_NEW_MIRROR;
         end
+      end
+
+      // the mirror copy goes first, from a register, so the write handshake never drives the
+      // wide mirror port; the entry is free until its commit, so the early copy is harmless
+      UE_NEW_MIRROR: begin
+        mirror_req = 1'b1;
+        mirror_we = 1'b1;
+        mirror_addr = write_q.index;
+        mirror_wdata.rule = hdr_q.rule;
+        mirror_wdata.action = write_q.action;
+        mirror_wdata.pattern = write_q.pattern;
+        state_d = UE_NEW_WAIT;
       end
 
       UE_NEW_WAIT: begin
         if (write_take) begin
-          mirror_req = 1'b1;
-          mirror_we = 1'b1;
-          mirror_addr = write_q.index;
-          mirror_wdata.rule = hdr_q.rule;
-          mirror_wdata.action = write_q.action;
-          mirror_wdata.pattern = write_q.pattern;
           state_d = (new_left_q == SPAN_W'(1)) ? UE_NEW_COMMIT : UE_NEW_ENTRY;
         end
       end

@@ -139,16 +139,21 @@ module ila_update_engine_move
       end
 
       MOVE_COPY_LOAD: begin
+        state_d = MOVE_COPY_MIRROR;
+      end
+
+      // the copy reaches the mirror before the TCAM, so no handshake drives the mirror port
+      MOVE_COPY_MIRROR: begin
+        mirror_req_o = 1'b1;
+        mirror_we_o = 1'b1;
+        mirror_wdata_o.rule = write_rule_q;
+        mirror_wdata_o.action = write_q.action;
+        mirror_wdata_o.pattern = write_q.pattern;
         state_d = MOVE_COPY_WAIT;
       end
 
       MOVE_COPY_WAIT: begin
         if (write_take) begin
-          mirror_req_o = 1'b1;
-          mirror_we_o = 1'b1;
-          mirror_wdata_o.rule = write_rule_q;
-          mirror_wdata_o.action = write_q.action;
-          mirror_wdata_o.pattern = write_q.pattern;
           state_d = (copy_left_q == SPAN_W'(1)) ? MOVE_COMMIT : MOVE_COPY_READ;
         end
       end

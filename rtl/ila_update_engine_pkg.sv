@@ -47,6 +47,7 @@ package ila_update_engine_pkg;
     UE_LINK,
     UE_NEW_SETUP,
     UE_NEW_ENTRY,
+    UE_NEW_MIRROR,
     UE_NEW_WAIT,
     UE_NEW_COMMIT,
     UE_DEL_READ,
@@ -75,6 +76,7 @@ package ila_update_engine_pkg;
     MOVE_SETUP,
     MOVE_COPY_READ,
     MOVE_COPY_LOAD,
+    MOVE_COPY_MIRROR,
     MOVE_COPY_WAIT,
     MOVE_COMMIT
   } move_state_e;
