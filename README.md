@@ -1,0 +1,170 @@
+# Illescas-ACL
+
+Illescas-ACL is a ternary ACL classification engine for a data-center switch
+ASIC. It searches a 512-bit field vector against 8,192 entries of 320 bits
+every cycle and returns the action of the first matching rule. Up to three
+16-bit range fields per key are encoded in hardware in one of seven modes
+(prefix, SRGE, DIRPE at chunk 2 or 4, CGFE at chunk 1, 2 or 4), and the rule
+expander turns each rule's ranges into the matching ternary entries. Rules are
+inserted and deleted through a command stream while lookups run, and a lookup
+never sees half of a rule.
+
+```
+ lookup AXIS (512b, tag, profile)
+        |
+        v
+ search arbiter --> key builder --> 8 TCAM banks x 1,024 --> match resolver --> action fetch --> result queue --> result AXIS
+   ^      ^        (range encoders)      ^ entry writes       (commit vector,    (8,192 x 64
+   |      |                              |                     priority tree)      SRAM)
+   |      +--------- entry writes and commit changes --------------+
+   |                                                               |
+ command AXIS --> command interface --> rule expander --> update engine (maps, rule table, entry mirror)
+                        |                                          |
+ completion AXIS <------+------------------------------------------+
+ AXI4-Lite <--> register block (profiles, counters, errors)
+```
+
+## Features
+
+- One lookup per cycle, fixed latency of 12 cycles, results in order under
+  backpressure.
+- Four key profiles, each selecting 20 key words from the field vector, the
+  encoded range words or zero, and owning a region of whole banks.
+- Range key encoding and rule expansion bit for bit as the reference papers
+  define them, with both expansion case tables given in the specification.
+- Hitless insert and delete with a per-profile entry budget, placement in
+  priority order with move chains, and one atomic commit per rule.
+- AXI4-Stream lookup, result, command and completion ports and an AXI4-Lite
+  register port. The C register header is `sw/ila_regs.h`.
+
+The ports, registers, formats and every rule a testbench needs are in
+`doc/interface.rst`. The design review table is `doc/design_review.rst`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL and the file list `ila.f` |
+| `dv/models/` | Testbench models of the TCAM macro and the SRAM macros |
+| `dv/model/` | Python transaction-level reference model and case generators |
+| `dv/unit/` | Unit testbenches |
+| `dv/top/` | Top-level testbench |
+| `dv/tests/cases/` | Test inputs written by the project |
+| `formal/` | SymbiYosys harnesses |
+| `flow/`, `syn/` | Make fragments, lint waivers, mutation flow, synthesis set-up |
+| `doc/` | Specification and design review |
+| `sw/` | C register header |
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs `make lint`, `make test`, `make elab` and the mutants of the units
+whose own tests pass. `make formal`, `make synth` and `make pnr` run outside
+CI.
+
+## Measured results
+
+Each figure names the make target that measured it. Figures from a simulation
+are cycle counts converted at 450 MHz.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9420 | `make test-top_churn` |
+| Lookup latency, key to result | at most 16 cycles | 12 cycles, fixed | `make test-top_churn` |
+| Latency once the result port is ready again after a stall | fixed latency | 12 cycles | `make test-top_stall` |
+| Mixed two-field rule commands under churn | at least one million a second | 1.023 million (120 OK commands, 0 refused, over 52,790 cycles) | `make test-top_churn` |
+| The same on a 4,000-command churn at the update engine | at least one million a second | 443.9 cycles per command, 1.01 million a second | `make test-update_engine_rate` |
+| CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn` |
+| CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
+
+The entry writes per insert on the churn are about 50 (15 of them the rule's
+own entries), which the command rate depends on. Both command-rate figures
+clear the target by only 1 to 2.3%.
+
+Formal results, from runs outside CI:
+
+| Property | Result | Make target |
+|---|---|---|
+| Encoded value matches an emitted string exactly when it lies in the range, every range and mode at 8-bit fields | proven to the bound of the longest expansion of each mode (depth 29 for chunk 4, 47 for chunk 2, 71 to 75 for chunk 1) | `make formal-expander` |
+| In-order results and the 13-lookup limit on the 16-entry table | no counterexample to depth 30 | `make formal-ordering` |
+| Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ordering` |
+| Write-slot spacing | proven for every depth | `make formal-ordering` |
+
+Synthesis to ASAP7 unit by unit, timed by OpenSTA at the slow corner before
+placement at 2,222 ps (450 MHz), data pins only, with the SDC of `syn/`
+(`make synth SYNTH_DESIGN=<module>`):
+
+| Module | Cells | RAM macros | Worst setup slack (ps) |
+|---|---|---|---|
+| `ila_search_arbiter` | 4,412 | 0 | +1,106.6 |
+| `ila_key_builder` (with three range encoders) | 35,091 | 0 | +1,321.3 |
+| `ila_match_resolver` | 91,713 | 0 | +1,327.9 |
+| `ila_action_fetch` | 1,273 | 8 | +1,368.3 |
+| `ila_result_queue` | 10,334 | 0 | +1,212.7 |
+| `ila_rule_expander` | 61,637 | 0 | +1,091.8 |
+| `ila_update_engine` | 105,614 | 88 | -1,479.3 (see the known issues) |
+| `ila_cmd_if` | 5,610 | 0 | +1,072.8 |
+| `ila_reg_block` | 9,098 | 0 | +913.9 |
+
+The TCAM banks are black boxes and are not counted. Paths into and out of
+their pins are not timed, and no hold check is made before placement.
+
+The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv` kills 29
+and waives one (`make mutants`).
+
+## Known issues
+
+Each line gives the issue and its reason.
+
+- The full design has no synthesis result yet. `make synth` on the whole top
+  ran twice and stayed in ABC technology mapping for over an hour both times,
+  so there is no cell count or timing of the full design. Every unit was
+  synthesized and timed on its own (table above), which leaves the paths
+  between units and to the TCAM pins untimed.
+- `ila_update_engine` misses 450 MHz before placement, with a best worst slack
+  of -1,479.3 ps (`make synth SYNTH_DESIGN=ila_update_engine`, second
+  attempt). The failing net is the write enable of the entry mirror inside
+  `ila_sram_sp`, one unbuffered gate driving the 76 macros and the read-hold
+  register (about 2,450 ps on that gate alone), while the logic in front of
+  it is about 600 ps. The first attempt had the mirror write on the arbiter's
+  write handshake (-1,500.8 ps), and the second moved it behind a register. The
+  remaining fix is to register the per-row write enables inside the RAM
+  wrapper, or to let placement buffer the net, which has not been run.
+- `make pnr` has not been run. The full top cannot be laid out as it stands,
+  because the TCAM macro has no layout view, so the target lays out units from
+  one config and SDC. The input and output delays in the SDC (20% of the
+  period) are a budget of the block's own, not one given by an integrator.
+- The gate-level check of the synthesized netlist in Icarus has not been run.
+- Known-value (X) checks run in no CI flow. Verilator simulates two states,
+  so those checks are compiled out of Verilator builds, and they take effect
+  only in a four-state simulator.
+- Line and branch coverage is not set up (`make coverage` fails on purpose),
+  and `make formal` is not part of CI. `make formal-expander` takes about 1.5
+  hours and `make formal-ordering` about 28 minutes.
+- The ordering and atomicity proofs are bounded (30 and 25 cycles), keep two
+  key bits free, use fixed profiles and build the table from at most three
+  writes. The expansion proof covers range field 0 with the emission port
+  always ready and no discard. Larger tables, several fields, backpressure and
+  discard are covered by simulation only.
+- Both command-rate figures clear one million a second by 1 to 2.3%. The
+  top-level window holds 120 commands, and some other seeds of the update
+  engine test came within about 8 cycles of the 450-cycle budget.
+- The mutant table was drawn and run while the units were still changing, and
+  was committed after those runs rather than before them. Rows whose lines
+  were edited away were replaced by new draws. Mutant m024 (a reset value of
+  the update engine) is waived by reading the RTL, not by an equivalence proof.
+- CI takes about 13 minutes on 8 cores, longer than the ten minutes it
+  aims at, mostly in the mutation run.
+- The main update engine module has about 660 lines, above the guide of about
+  600 lines of logic per module.
+- The rule expander counts the fields of a rule one after another, so a
+  three-field rule takes up to about 250 cycles from acceptance to its last
+  entry. This is hidden behind the write slots of the previous command but
+  adds latency to a command that arrives alone.
+- The top-level testbench is not clean under Verilator `-Wall` (blocking
+  assignments in sequential code and similar warnings in testbench code).
