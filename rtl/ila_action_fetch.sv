@@ -37,6 +37,7 @@ module ila_action_fetch
       .Depth(NUM_ENTRIES)
   ) u_actions (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (write_valid_i || (lookup_valid_i && lookup_hit_i)),
       .we_i   (write_valid_i),
       .addr_i (write_valid_i ? write_entry_i : lookup_entry_i),

@@ -5,6 +5,7 @@ module ila_sram_sp #(
     parameter int unsigned Depth = 1024
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,
     input  logic                     req_i,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] addr_i,
@@ -12,8 +13,9 @@ module ila_sram_sp #(
     output logic [        Width-1:0] rdata_o
 );
 
-`ifdef SYNTHESIS
   localparam int unsigned AddrW = $clog2(Depth);
+
+`ifdef SYNTHESIS
   localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned MacroAddrW = 11;
@@ -26,13 +28,15 @@ module ila_sram_sp #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedW = Columns * MacroWidth;
 
-    logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row;
-    logic [RowW-1:0] row_q;
-    logic read_q;
+    logic [MacroAddrW-1:0] macro_addr;
     logic [PaddedW-1:0] wdata_padded;
     logic [Rows-1:0][PaddedW-1:0] row_rdata;
     logic [PaddedW-1:0] read_word;
+    logic read_q;
+    logic [RowW-1:0] read_row_q;
+    logic [RowW-1:0] read_row_qq;
+    logic read_qq;
     logic [Width-1:0] hold_q;
 
     if (Rows > 1) begin : g_rows
@@ -45,42 +49,107 @@ module ila_sram_sp #(
 
     assign wdata_padded = PaddedW'(wdata_i);
 
+    // One register set per macro row, so no request flop drives more than a row of macros.
+    // Address and data load only for their own row, which also keeps synthesis from merging
+    // the copies.
     for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_hit;
+      logic ce_q;
+      logic we_q;
+      logic [MacroAddrW-1:0] addr_q;
+      logic [PaddedW-1:0] wdata_q;
+
+      assign row_hit = req_i && (row == RowW'(r));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ce_q <= 1'b0;
+          we_q <= 1'b0;
+        end else begin
+          ce_q <= row_hit;
+          we_q <= row_hit && we_i;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (row_hit) begin
+          addr_q <= macro_addr;
+        end
+        if (row_hit && we_i) begin
+          wdata_q <= wdata_padded;
+        end
+      end
+
       for (genvar c = 0; c < Columns; c++) begin : g_column
         fakeram7_2048x39 u_macro (
             .clk    (clk_i),
-            .ce_in  (req_i && (row == RowW'(r))),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+            .ce_in  (ce_q),
+            .we_in  (we_q),
+            .addr_in(addr_q),
+            .wd_in  (wdata_q[c*MacroWidth+:MacroWidth]),
             .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end
     end
 
-    // The macro output is undefined after a write, so the last read word is kept in hold_q.
+    // the macro output is undefined after a write or an idle cycle, so the last word is held
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q  <= 1'b0;
+        read_qq <= 1'b0;
+      end else begin
+        read_q  <= req_i && !we_i;
+        read_qq <= read_q;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      read_q <= req_i && !we_i;
       if (req_i && !we_i) begin
-        row_q <= row;
+        read_row_q <= row;
       end
       if (read_q) begin
+        read_row_qq <= read_row_q;
+      end
+      if (read_qq) begin
         hold_q <= rdata_o;
       end
     end
 
-    assign read_word = row_rdata[row_q];
-    assign rdata_o   = read_q ? read_word[Width-1:0] : hold_q;
+    assign read_word = row_rdata[read_row_qq];
+    assign rdata_o   = read_qq ? read_word[Width-1:0] : hold_q;
   end else begin : g_flops
     logic [Width-1:0] words_q [Depth];
+    logic req_q;
+    logic we_q;
+    logic [AddrW-1:0] addr_q;
+    logic [Width-1:0] wdata_q;
     logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q <= 1'b0;
+        we_q  <= 1'b0;
+      end else begin
+        req_q <= req_i;
+        we_q  <= we_i;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (req_i) begin
-        if (we_i) begin
-          words_q[addr_i] <= wdata_i;
+        addr_q <= addr_i;
+      end
+      if (req_i && we_i) begin
+        wdata_q <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_q) begin
+        if (we_q) begin
+          words_q[addr_q] <= wdata_q;
         end else begin
-          rdata_q <= words_q[addr_i];
+          rdata_q <= words_q[addr_q];
         end
       end
     end
@@ -89,23 +158,45 @@ module ila_sram_sp #(
   end
 `else
   logic [Width-1:0] words_q [Depth];
+  logic req_q;
+  logic we_q;
+  logic [AddrW-1:0] addr_q;
+  logic [Width-1:0] wdata_q;
   logic [Width-1:0] rdata_q;
+
+  // input registers, as in the macro build
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+      we_q  <= 1'b0;
+    end else begin
+      req_q <= req_i;
+      we_q  <= we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      addr_q <= addr_i;
+    end
+    if (req_i && we_i) begin
+      wdata_q <= wdata_i;
+    end
+  end
 
   // a plain always block, because the simulation fill below also writes the array
   always @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        words_q[addr_i] <= wdata_i;
+    if (req_q) begin
+      if (we_q) begin
+        words_q[addr_q] <= wdata_q;
       end else begin
-        rdata_q <= words_q[addr_i];
+        rdata_q <= words_q[addr_q];
       end
     end
   end
 
   assign rdata_o = rdata_q;
-`endif
 
-`ifndef SYNTHESIS
   // random power-up contents
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
@@ -124,7 +215,7 @@ module ila_sram_sp #(
   end
 `endif
 
-  // the RAM has no reset, so these checks run from the first edge
+  // the array has no reset, so these checks run from the first edge
   `ILA_ASSERT_KNOWN(a_req_known, req_i, clk_i, 1'b1)
   `ILA_ASSERT(a_access_known, !req_i || !$isunknown({we_i, addr_i}), clk_i, 1'b1)
   `ILA_ASSERT(a_wdata_known, !(req_i && we_i) || !$isunknown(wdata_i), clk_i, 1'b1)

@@ -510,6 +510,7 @@ module ila_update_engine
       .Depth(NUM_ENTRIES)
   ) u_rule_table (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (rule_req),
       .we_i   (rule_we),
       .addr_i (rule_addr),
@@ -522,6 +523,7 @@ module ila_update_engine
       .Depth(NUM_ENTRIES)
   ) u_mirror (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (mirror_req),
       .we_i   (mirror_we),
       .addr_i (mirror_addr),

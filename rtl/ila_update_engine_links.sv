@@ -110,6 +110,7 @@ module ila_update_engine_links
       .Depth(NUM_ENTRIES)
   ) u_next (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (next_req),
       .we_i   (next_we),
       .addr_i (next_addr),
@@ -122,6 +123,7 @@ module ila_update_engine_links
       .Depth(NUM_ENTRIES)
   ) u_prev (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (prev_req),
       .we_i   (prev_we),
       .addr_i (prev_addr),
