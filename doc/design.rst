@@ -36,39 +36,50 @@ acceptance cycle.
    * - 4
      - ``ila_tcam_bank``
      - Key presented to the banks of the region, a slot's entry write
-       presented to its bank, a slot's commit change enters the resolver
+       presented to its bank, a slot's commit change registered at the
+       resolver input
    * - 5
      - ``ila_match_resolver``
-     - Commit change range ends decoded into group codes
+     - Commit change range ends decoded
    * - 6
      - ``ila_match_resolver``
-     - Hit vectors return, are gated by the commit vector and reduced within
-       groups of 32; the slot's commit change updates the commit vector
-   * - 7 to 9
+     - Hit vectors return and are registered, commit change range ends
+       turned into group codes
+   * - 7
      - ``ila_match_resolver``
-     - Priority reduction across groups and banks
-   * - 10
-     - ``ila_action_fetch``
-     - Action SRAM read, or a slot's action write
+     - Hits gated by the commit vector and reduced within groups of 32, the
+       slot's commit change updates the commit vector
+   * - 8 to 10
+     - ``ila_match_resolver``
+     - Priority reduction across groups and banks, then a spare stage
    * - 11
      - ``ila_action_fetch``
-     - Result formed and registered
+     - Action read request or a slot's action write, taken into the RAM
+       wrapper's input registers
    * - 12
+     - ``ila_action_fetch``
+     - Action RAM access
+   * - 13
+     - ``ila_action_fetch``
+     - Result formed and registered
+   * - 14
      - ``ila_result_queue``
      - Result offered on the result port, through a bypass when the queue is
        empty
 
 A commit change uses no RAM port, so it shares a slot with a lookup and takes
 effect after that lookup: the lookup is gated with the commit vector before the
-update at the end of cycle 6. An entry write uses the bank's write port in
-cycle 4 and the one-port action SRAM in cycle 10, so it takes a slot of its
-own. The entry write and the commit change travel from the arbiter to the banks
+update at the end of cycle 7. An entry write uses the bank's write port in
+cycle 4 and the one-port action SRAM in cycle 11, so it takes a slot of its
+own. A lookup in the slot after a write of its entry reads the new action,
+because the request registers of the RAM wrapper keep the two accesses in slot
+order. The entry write and the commit change travel from the arbiter to the banks
 and to the action fetch in ``ila_delay`` lines beside the key builder.
 
 The arbiter counts lookups between acceptance and the result transfer and
-accepts a new one only while fewer than 13 were outstanding at the end of the
+accepts a new one only while fewer than 15 were outstanding at the end of the
 previous cycle. The count is registered, so the lookup ready has no path from
-the result ready. Thirteen is one more than the pipeline depth, which keeps
+the result ready. Fifteen is one more than the pipeline depth, which keeps
 full rate with a ready result port and drains the backlog of a stall at once.
 The result queue therefore needs no more than 16 entries.
 
@@ -146,7 +157,8 @@ Memories
      - Implementation
    * - TCAM
      - 8 x 1,024 x 320 ternary
-     - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a black box in synthesis
+     - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a cell of its timing
+       abstract in synthesis
    * - Action table
      - 8,192 x 64
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
@@ -165,6 +177,41 @@ Memories
    * - Result queue
      - 16 x 128
      - Flops through ``ila_fifo``
+
+TCAM macro contract
+~~~~~~~~~~~~~~~~~~~
+
+A bank search compares the key presented in cycle *n* against the array as it
+stands in that cycle and returns the 1,024-bit hit vector in cycle *n* + 2. A
+write presented in cycle *n* affects only searches presented after cycle *n*.
+The macro is a testbench model, so synthesis and timing use the timing abstract
+``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must
+meet. They are taken from the rising edge of ``clk_i`` and hold at every
+corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pins
+     - Figure
+     - Reason
+   * - ``search_key_i``, ``search_valid_i``
+     - Setup 250 ps, hold 30 ps, 2 fF
+     - The key is latched into the search-line drivers at the edge, and those
+       drivers span 1,024 rows.
+   * - ``write_addr_i``, ``write_valid_i``, ``write_data_i``,
+       ``write_mask_i``
+     - Setup 200 ps, hold 30 ps, 1 fF
+     - Row decode and bit-line drive start at the edge.
+   * - ``hit_o``
+     - Valid 550 ps after the edge that opens the cycle it is due in, at
+       loads up to 40 fF
+     - The match lines evaluate in the cycle after the key and are latched at
+       its end. The hit register at the resolver input then leaves the rest of
+       the cycle for the route from the bank.
+   * - ``clk_i``
+     - 5 fF
+     -
 
 Reset
 -----

@@ -120,7 +120,7 @@ Acceptance
 
 A lookup is outstanding from the cycle of its transfer until the cycle in which
 its result is transferred. ``lookup_tready_o`` is high in a cycle exactly when
-the block is out of reset, fewer than 13 lookups were outstanding at the end of
+the block is out of reset, fewer than 15 lookups were outstanding at the end of
 the previous cycle, and the cycle is not taken by an entry write. The block
 takes a cycle for an entry write only when the update engine has a write
 waiting, and never takes two such cycles less than 16 cycles apart. While no
@@ -132,13 +132,13 @@ Latency and order
 ~~~~~~~~~~~~~~~~~
 
 Results leave in acceptance order, one per accepted lookup. The result of a
-lookup accepted in cycle *t* is offered on the result port from cycle *t* + 12
+lookup accepted in cycle *t* is offered on the result port from cycle *t* + 14
 if every result before it has been transferred by then, and otherwise in the
 cycle after the previous result's transfer. With ``result_tready_i`` held high,
-every lookup therefore takes exactly 12 cycles from its transfer to the
+every lookup therefore takes exactly 14 cycles from its transfer to the
 transfer of its result. After a stall of the result port, the results that
 waited leave one per cycle, and a lookup accepted once the port is ready again
-takes 12 cycles, because the limit of 13 outstanding lookups keeps no backlog
+takes 14 cycles, because the limit of 15 outstanding lookups keeps no backlog
 beyond the pipeline.
 
 Results

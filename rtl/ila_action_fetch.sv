@@ -20,6 +20,9 @@ module ila_action_fetch
     output result_t                result_o
 );
 
+  // request to read data through the RAM wrapper's input registers
+  localparam int unsigned ReadStages = 2;
+
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic               hit;
@@ -27,11 +30,12 @@ module ila_action_fetch
   } pending_t;
 
   logic [ACTION_W-1:0] action;
-  logic read_valid_q;
-  pending_t pending_q;
+  pending_t lookup;
+  logic pending_valid;
+  pending_t pending;
   result_t result_d;
 
-  // action table, a miss skips the read
+  // cycle 11: action read request, a miss skips the read
   ila_sram_sp #(
       .Width(ACTION_W),
       .Depth(NUM_ENTRIES)
@@ -45,43 +49,43 @@ module ila_action_fetch
       .rdata_o(action)
   );
 
-  // cycle 10: lookup waits for its action
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= lookup_valid_i;
-    end
-  end
+  // cycles 12 and 13: lookup waits for its action
+  assign lookup = '{tag: lookup_tag_i, hit: lookup_hit_i, entry: lookup_entry_i};
 
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) begin
-      pending_q <= '{tag: lookup_tag_i, hit: lookup_hit_i, entry: lookup_entry_i};
-    end
-  end
-
-  // cycle 11: result register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_o <= 1'b0;
-    end else begin
-      result_valid_o <= read_valid_q;
-    end
-  end
+  ila_delay #(
+      .Width($bits(pending_t)),
+      .Depth(ReadStages)
+  ) u_pending (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lookup_valid_i),
+      .data_i (lookup),
+      .valid_o(pending_valid),
+      .data_o (pending)
+  );
 
   // action and entry are zero on a miss
   always_comb begin
     result_d     = '0;
-    result_d.hit = pending_q.hit;
-    result_d.tag = pending_q.tag;
-    if (pending_q.hit) begin
-      result_d.entry[ENTRY_W-1:0]   = pending_q.entry;
+    result_d.hit = pending.hit;
+    result_d.tag = pending.tag;
+    if (pending.hit) begin
+      result_d.entry[ENTRY_W-1:0]   = pending.entry;
       result_d.action[ACTION_W-1:0] = action;
     end
   end
 
+  // cycle 13: result register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_o <= 1'b0;
+    end else begin
+      result_valid_o <= pending_valid;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
+    if (pending_valid) begin
       result_o <= result_d;
     end
   end
@@ -98,6 +102,8 @@ module ila_action_fetch
               !result_valid_o || result_o.hit || (result_o.entry == '0 && result_o.action == '0),
               clk_i, rst_ni)
   `ILA_COVER(c_hit_result, result_valid_o && result_o.hit, clk_i, rst_ni)
-  `ILA_COVER(c_write_then_lookup, $past(write_valid_i) && lookup_valid_i, clk_i, rst_ni)
+  `ILA_COVER(c_write_then_lookup, $past(write_valid_i)
+             && lookup_valid_i && lookup_hit_i && (lookup_entry_i == $past(write_entry_i)), clk_i,
+             rst_ni)
 
 endmodule

@@ -35,8 +35,8 @@ module ila_match_resolver
   localparam int unsigned TreeWidth = (UpperWidth > NUM_BANKS) ? UpperWidth : NUM_BANKS;
   localparam int unsigned TreeBits = $clog2(TreeWidth);
 
-  // lookup to result, cycle 4 to cycle 10
-  localparam int unsigned ResultStages = 6;
+  // lookup to result, cycle 4 to cycle 11
+  localparam int unsigned ResultStages = 7;
 
   typedef struct packed {
     logic any;
@@ -114,23 +114,27 @@ module ila_match_resolver
     return mask;
   endfunction
 
+  logic commit_valid_q;
+  commit_t commit_q;
   range_ends_t clear_ends_q;
   range_ends_t set_ends_q;
   range_code_t clear_code_q;
   range_code_t set_code_q;
   logic [NUM_ENTRIES-1:0] committed_q;
 
-  // commit change, decoded in cycles 4 and 5
+  // commit change, registered in cycle 4 and decoded in cycles 5 and 6
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_ends_q <= '0;
-      set_ends_q   <= '0;
-      clear_code_q <= '0;
-      set_code_q   <= '0;
+      commit_valid_q <= 1'b0;
+      clear_ends_q   <= '0;
+      set_ends_q     <= '0;
+      clear_code_q   <= '0;
+      set_code_q     <= '0;
     end else begin
-      clear_ends_q <= range_ends(commit_i.clr);
-      set_ends_q   <= range_ends(commit_i.set);
-      if (!commit_valid_i) begin
+      commit_valid_q <= commit_valid_i;
+      clear_ends_q   <= range_ends(commit_q.clr);
+      set_ends_q     <= range_ends(commit_q.set);
+      if (!commit_valid_q) begin
         clear_ends_q.valid <= 1'b0;
         set_ends_q.valid   <= 1'b0;
       end
@@ -139,7 +143,13 @@ module ila_match_resolver
     end
   end
 
-  // commit vector, updated at the end of cycle 6 after that cycle's lookup has read it
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      commit_q <= commit_i;
+    end
+  end
+
+  // commit vector, updated at the end of cycle 7 after that cycle's lookup has read it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
@@ -149,6 +159,7 @@ module ila_match_resolver
   end
 
   logic [ResultStages-1:0] valid_q;
+  logic [NUM_BANKS-1:0][BANK_ENTRIES-1:0] hits_q;
   logic [NUM_ENTRIES-1:0] gated_hits;
   logic [NumGroups-1:0] group_any_q;
   logic [NumGroups-1:0][GroupBits-1:0] group_index_q;
@@ -157,7 +168,7 @@ module ila_match_resolver
   logic entry_hit_q;
   logic [ENTRY_W-1:0] entry_q;
 
-  // lookup valid, cycles 5 to 10
+  // lookup valid, cycles 5 to 11
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -166,11 +177,17 @@ module ila_match_resolver
     end
   end
 
-  assign gated_hits = hits_i & committed_q;
-
-  // cycle 6: lowest hit in every group
+  // The hit vectors are registered as they leave the macros, so the macro's output delay
+  // only has to reach a flop and the commit gating starts a cycle of its own.
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    hits_q <= hits_i;
+  end
+
+  assign gated_hits = hits_q & committed_q;
+
+  // cycle 7: lowest hit in every group
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
       for (int group = 0; group < NumGroups; group++) begin
         lowest_t lowest;
         lowest = lowest_set(TreeWidth'(gated_hits[group*GroupWidth+:GroupWidth]));
@@ -180,9 +197,9 @@ module ila_match_resolver
     end
   end
 
-  // cycle 7: lowest group in every bank
+  // cycle 8: lowest group in every bank
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (valid_q[3]) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         lowest_t lowest;
         logic [GroupBits-1:0] offset;
@@ -194,9 +211,9 @@ module ila_match_resolver
     end
   end
 
-  // cycle 8: lowest bank
+  // cycle 9: lowest bank
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       lowest_t lowest;
       lowest = lowest_set(TreeWidth'(bank_any_q));
       entry_hit_q <= lowest.any;
@@ -204,9 +221,9 @@ module ila_match_resolver
     end
   end
 
-  // cycle 9: spare stage that places the result in cycle 10
+  // cycle 10: spare stage that places the result in cycle 11
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (valid_q[5]) begin
       result_hit_o   <= entry_hit_q;
       result_entry_o <= entry_q;
     end

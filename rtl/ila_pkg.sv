@@ -38,10 +38,13 @@ package ila_pkg;
   localparam int unsigned KEY_WORDS_PER_BEAT = 4;
 
   // lookup pipeline
-  localparam int unsigned LOOKUP_LATENCY = 12;
+  localparam int unsigned LOOKUP_LATENCY = 14;
   // one more than the latency, so a ready result port never holds back intake
   localparam int unsigned MAX_OUTSTANDING = LOOKUP_LATENCY + 1;
   localparam int unsigned RESULT_DEPTH = 16;
+  // write and commit slots, arbiter to banks and banks to action RAM
+  localparam int unsigned KEY_STAGES = 3;
+  localparam int unsigned ACTION_STAGES = 7;
 
   // range fields
   localparam int unsigned RANGE_W = 16;
@@ -106,12 +109,12 @@ package ila_pkg;
   } range_cfg_t;
 
   typedef struct packed {
-    logic                                enable;
-    logic [BANK_SEL_W-1:0]               first_bank;
-    logic [BANK_SEL_W-1:0]               last_bank;
-    logic [COUNT_W-1:0]                  budget;
-    range_cfg_t [NUM_RANGES-1:0]         ranges;
-    logic [KEY_WORDS-1:0][SEL_W-1:0]     key_sel;
+    logic                            enable;
+    logic [BANK_SEL_W-1:0]           first_bank;
+    logic [BANK_SEL_W-1:0]           last_bank;
+    logic [COUNT_W-1:0]              budget;
+    range_cfg_t [NUM_RANGES-1:0]     ranges;
+    logic [KEY_WORDS-1:0][SEL_W-1:0] key_sel;
   } profile_t;
 
   typedef struct packed {
@@ -130,16 +133,16 @@ package ila_pkg;
   } cmd_header_t;
 
   typedef struct packed {
-    logic [39:0]                                rsvd2;
-    logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0]   field_count;
-    logic [COUNT_W-1:0]                         moves;
-    logic [COUNT_W-1:0]                         entries;
-    logic [2:0]                                 rsvd1;
-    logic [12:0]                                rule;
-    logic [5:0]                                 rsvd0;
-    logic [PROFILE_W-1:0]                       profile;
-    status_e                                    status;
-    logic [3:0]                                 opcode;
+    logic [39:0]                              rsvd2;
+    logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] field_count;
+    logic [COUNT_W-1:0]                       moves;
+    logic [COUNT_W-1:0]                       entries;
+    logic [2:0]                               rsvd1;
+    logic [12:0]                              rule;
+    logic [5:0]                               rsvd0;
+    logic [PROFILE_W-1:0]                     profile;
+    status_e                                  status;
+    logic [3:0]                               opcode;
   } cpl_t;
 
   typedef struct packed {
@@ -247,7 +250,9 @@ package ila_pkg;
 
   // encoded words that a mode uses at a 16-bit field
   function automatic logic [2:0] mode_words(mode_e mode);
-    case (mode_chunk(mode))
+    case (mode_chunk(
+        mode
+    ))
       CHUNK_2: return 3'd2;
       CHUNK_4: return 3'd4;
       default: return 3'd1;

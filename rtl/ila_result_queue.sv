@@ -51,7 +51,7 @@ module ila_result_queue
       .count_o(queue_count)
   );
 
-  // the arbiter keeps at most 13 lookups outstanding, so a push never finds the queue full
+  // the arbiter keeps at most 15 lookups outstanding, so a push never finds the queue full
   `ILA_ASSERT(a_push_not_full, !(queue_push && queue_full), clk_i, rst_ni)
   `ILA_ASSERT(a_outstanding_bound, queue_count <= CountW'(MaxOutstanding), clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_push_valid_known, push_valid_i, clk_i, rst_ni)

@@ -34,8 +34,8 @@ module ila_search_arbiter
   localparam int unsigned MaxOutstanding = MAX_OUTSTANDING;
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned GapW = $clog2(WRITE_SPACING + 1);
-  // the resolver applies a commit change six cycles after acceptance, and two more cycles are kept
-  // as margin for profile writes
+  // the resolver applies a commit change at the end of the seventh cycle after acceptance, and one
+  // more cycle is kept as margin for profile writes
   localparam int unsigned CommitWindow = 8;
   localparam int unsigned WindowW = $clog2(CommitWindow + 1);
 

@@ -44,10 +44,6 @@ module ila_top
   output logic [1:0]               axil_rresp_o
 );
 
-  // arbiter to write and commit delay lines
-  localparam int unsigned KEY_STAGES = 3;
-  localparam int unsigned ACTION_STAGES = 6;
-
   logic rst_n;
 
   profile_t [NUM_PROFILES-1:0] profiles;

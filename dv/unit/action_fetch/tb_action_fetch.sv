@@ -2,7 +2,7 @@ module tb_action_fetch;
 
   import ila_pkg::*;
 
-  localparam int unsigned FetchLatency = 2;
+  localparam int unsigned FetchLatency = 3;
   localparam int unsigned WatchdogCycles = 60_000;
   localparam int unsigned RandomCycles = 30_000;
 
@@ -127,6 +127,26 @@ module tb_action_fetch;
     step(1'b1, 1'b0, 4321, 1'b0, 0, '0);
     step(1'b1, 1'b1, NUM_ENTRIES - 1, 1'b0, 0, '0);
     step(1'b1, 1'b1, 0, 1'b0, 0, '0);
+
+    // a write between two lookups of its entry, the earlier lookup still reads the old action
+    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
+    step(1'b0, 1'b0, 0, 1'b1, 777, random_action());
+    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
+    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
+    step(1'b1, 1'b0, 777, 1'b0, 0, '0);
+
+    // write slots one apart, each followed by a lookup of its entry or of the other one
+    for (int unsigned round = 0; round < 64; round++) begin
+      int unsigned first;
+      int unsigned second;
+      first  = $urandom_range(NUM_ENTRIES - 1, 0);
+      second = (first + 1 + $urandom_range(NUM_ENTRIES - 2, 0)) % NUM_ENTRIES;
+      step(1'b0, 1'b0, 0, 1'b1, first, random_action());
+      step(1'b1, 1'b1, round % 2 == 0 ? first : second, 1'b0, 0, '0);
+      step(1'b0, 1'b0, 0, 1'b1, second, random_action());
+      step(1'b1, 1'b1, second, 1'b0, 0, '0);
+      step(1'b1, 1'b1, first, 1'b0, 0, '0);
+    end
 
     // random lookups and write slots, reset once in mid-traffic
     for (int unsigned index = 0; index < RandomCycles; index++) begin

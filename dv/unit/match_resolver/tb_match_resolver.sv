@@ -3,8 +3,8 @@ module tb_match_resolver;
   import ila_pkg::*;
 
   localparam int unsigned HitsAt = 2;
-  localparam int unsigned ResultAt = 6;
-  localparam int unsigned VisibleAt = 3;
+  localparam int unsigned ResultAt = 7;
+  localparam int unsigned VisibleAt = 4;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned RandomSlots = 40_000;
   localparam int unsigned RandomParts = 4;

@@ -2,7 +2,7 @@ module tb_result_queue;
 
   import ila_pkg::*;
 
-  localparam int unsigned MaxOutstanding = 13;
+  localparam int unsigned MaxOutstanding = 15;
   localparam int unsigned WatchdogCycles = 100_000;
   localparam int unsigned PhaseCycles = 4_000;
 
@@ -41,7 +41,7 @@ module tb_result_queue;
 
   always #5 clk = ~clk;
 
-  // stand-in for the lookup pipeline: accepted lookups return 12 cycles later
+  // stand-in for the lookup pipeline: accepted lookups return 14 cycles later
   item_t in_flight[LOOKUP_LATENCY];
   logic in_flight_valid[LOOKUP_LATENCY];
   item_t waiting[$];

@@ -3,9 +3,9 @@ module tb_search_arbiter;
   import ila_pkg::*;
 
   localparam logic [31:0] Seed = 32'h5eed_a4b1;
-  localparam int MaxOutstanding = 13;
+  localparam int MaxOutstanding = 15;
   localparam int CommitWindow = 8;
-  localparam int ResultDelay = 12;
+  localparam int ResultDelay = 14;
   localparam int Spacing = WRITE_SPACING;
   localparam int WatchdogCycles = 40000;
 
