@@ -94,12 +94,54 @@ that the command interface took at its header. For an insert it runs a
 counting pass per enabled range field, in which a stack machine of depth
 W/c runs the reflected case table (SRGE and CGFE) or the unreflected split
 (prefix and DIRPE) and writes one string per cycle as one interval per chunk.
-The strings go to one of two buffer banks, so the next rule is counted while
-the current rule's entries are emitted from the other bank. The entry count is
-the product of the field counts, and the budget check uses it before anything
-reaches the update engine. The emitting pass walks the cross product, expands
-each interval to its fence bits and overlays them on the key words that the
-profile places them in.
+The entry count is the product of the field counts, and the budget check uses
+it before anything reaches the update engine. The emitting pass walks the
+cross product, expands each interval to its fence bits and overlays them on
+the key words that the profile places them in.
+
+The strings go to one of two buffer banks, and the rule's pattern, placement
+and field counts are kept beside them. An insert takes a free bank when its
+counting pass starts and holds it until its last entry is taken, or until its
+header is refused. A delete and a command that arrives with a refusal take no
+bank, so they are counted and presented even while both banks are held. A
+rule that the budget check refuses gives its bank back when its count is
+done.
+
+A counted command waits in a header slot, and its header is presented there
+as soon as its count is done, also while an earlier rule's entries are still
+being emitted. The update engine answers the header of every insert with
+status OK in the cycle it takes it. An accepted rule joins a queue of at most
+two rules, which are emitted in header order, and a rule accepted into an
+empty queue starts emitting in that same cycle. A refused rule's bank is freed
+and nothing of it is emitted. A refusal names the bank of the header in the
+slot, which is never the bank that is emitting, so the emitting rule is not
+disturbed. Reset empties both banks, the queue and the header slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``hdr_valid``, ``hdr_ready``, ``hdr``
+     - expander to engine
+     - One header per command in command order, held stable while valid
+   * - ``hdr_accept``
+     - engine to expander
+     - Sampled in the cycle of the header transfer. For an insert with status
+       OK, 1 takes the rule's entries and 0 refuses the rule (EXISTS or FULL).
+       Ignored for every other header
+   * - ``entry_valid``, ``entry_ready``, ``entry``, ``entry_last``
+     - expander to engine
+     - Entries of accepted inserts in header order, ``entry_last`` on each
+       rule's last entry
+
+A rule alone reaches its last entry 4 cycles plus its counting pass plus one
+cycle per entry after its command is taken. The counting pass runs the fields
+one after another at about two cycles per level visited in the recursion, and
+its longest run in ``make test-rule_expander`` is 166 cycles. With one entry
+write in 16 cycles the count stays hidden behind the writes of the previous
+rule whenever that rule has more than about ten entries.
 
 Update engine
 -------------

@@ -18,7 +18,7 @@ module ila_rule_expander
     input  logic      entry_ready_i,
     output tern_t     entry_o,
     output logic      entry_last_o,
-    input  logic      entry_discard_i
+    input  logic      hdr_accept_i
 );
 
   if (RangeW % 4 != 0 || RangeW < 4 || RangeW > RANGE_W) begin : g_bad_width
@@ -29,21 +29,43 @@ module ila_rule_expander
   localparam int unsigned IndexW = $clog2(Strings);
   localparam int unsigned FieldW = $clog2(NUM_RANGES);
 
+  localparam int unsigned Banks = 2;
+
   count_state_e count_state_q, count_state_d;
-  record_t   count_q;
-  emission_t counted;
+  record_t count_q;
   status_e status_q, status_d;
   logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts_q, counts_d;
   logic [FieldW-1:0] field_q, field_d;
   logic [FIELD_COUNT_W-1:0] strings_q, strings_d;
   logic [COUNT_W-1:0] product_q, product_d;
-  logic bank_q;
+  logic count_holds_q;
+  logic count_bank_q, count_bank_d;
+  rule_hdr_t counted;
 
-  emit_state_e emit_state_q, emit_state_d;
-  emission_t emit_q;
+  logic [Banks-1:0] held_q;
+  logic bank_free;
+  logic free_bank;
+  logic [Banks-1:0] allocate;
+  logic [Banks-1:0] release_bank;
+  bank_rule_t [Banks-1:0] bank_rule_q;
+  bank_rule_t emit_rule;
+
+  logic hdr_valid_q;
+  rule_hdr_t hdr_q;
+  logic hdr_holds_q;
+  logic hdr_bank_q;
+
+  logic head_valid_q;
+  logic head_bank_q;
+  logic head_started_q;
+  logic tail_valid_q;
+  logic tail_bank_q;
 
   logic cmd_take;
   logic handoff;
+  logic hdr_fire;
+  logic accept;
+  logic refuse;
   logic gen_start;
   logic gen_busy;
   logic gen_done;
@@ -56,7 +78,6 @@ module ila_rule_expander
   logic emit_start;
   logic emit_busy;
   logic emit_done;
-  chunk_e [NUM_RANGES-1:0] emit_chunks;
   logic [NUM_RANGES-1:0][IndexW-1:0] read_index;
   logic [NUM_RANGES-1:0][2*RangeW-1:0] read_string;
 
@@ -102,7 +123,7 @@ module ila_rule_expander
 
   assign cmd_ready_o = (count_state_q == COUNT_IDLE);
   assign cmd_take = cmd_valid_i && cmd_ready_o;
-  assign handoff = (count_state_q == COUNT_DONE) && (emit_state_q == EMIT_IDLE);
+  assign handoff = (count_state_q == COUNT_DONE) && !hdr_valid_q;
 
   always_comb begin
     field_enable = count_q.fields[0].enable;
@@ -117,6 +138,9 @@ module ila_rule_expander
     end
   end
 
+  assign bank_free = !(&held_q);
+  assign free_bank = held_q[0];
+
   // counting pass
   always_comb begin
     count_state_d = count_state_q;
@@ -125,6 +149,8 @@ module ila_rule_expander
     field_d = field_q;
     strings_d = strings_q;
     product_d = product_q;
+    count_bank_d = count_bank_q;
+    allocate = '0;
     gen_start = 1'b0;
 
     if (gen_string_valid) begin
@@ -138,11 +164,24 @@ module ila_rule_expander
           counts_d  = '0;
           field_d   = '0;
           product_d = COUNT_W'(1);
-          if (taken.header.opcode == OP_INSERT && taken.header.status == ST_OK) begin
+          if (taken.header.opcode != OP_INSERT || taken.header.status != ST_OK) begin
+            count_state_d = COUNT_DONE;
+          end else if (bank_free) begin
+            allocate[free_bank] = 1'b1;
+            count_bank_d = free_bank;
             count_state_d = COUNT_START;
           end else begin
-            count_state_d = COUNT_DONE;
+            count_state_d = COUNT_BANK;
           end
+        end
+      end
+
+      // only an insert that will be counted waits for a bank
+      COUNT_BANK: begin
+        if (bank_free) begin
+          allocate[free_bank] = 1'b1;
+          count_bank_d = free_bank;
+          count_state_d = COUNT_START;
         end
       end
 
@@ -201,7 +240,8 @@ module ila_rule_expander
       field_q <= '0;
       strings_q <= '0;
       product_q <= '0;
-      bank_q <= 1'b0;
+      count_holds_q <= 1'b0;
+      count_bank_q <= 1'b0;
     end else begin
       count_state_q <= count_state_d;
       status_q <= status_d;
@@ -209,8 +249,11 @@ module ila_rule_expander
       field_q <= field_d;
       strings_q <= strings_d;
       product_q <= product_d;
-      if (handoff) begin
-        bank_q <= !bank_q;
+      count_bank_q <= count_bank_d;
+      if (|allocate) begin
+        count_holds_q <= 1'b1;
+      end else if (handoff) begin
+        count_holds_q <= 1'b0;
       end
     end
   end
@@ -223,17 +266,11 @@ module ila_rule_expander
 
   // counts of OK and BUDGET inserts, zero for every other command
   always_comb begin
-    counted.header = count_q.header;
-    counted.header.status = status_q;
-    counted.pattern = count_q.pattern;
-    counted.place = count_q.place;
-    for (int unsigned field = 0; field < NUM_RANGES; field++) begin
-      counted.modes[field] = count_q.fields[field].mode;
-    end
-    counted.bank = bank_q;
+    counted = count_q.header;
+    counted.status = status_q;
     if (count_q.header.opcode == OP_INSERT && (status_q == ST_OK || status_q == ST_BUDGET)) begin
-      counted.header.entries = product_q;
-      counted.header.field_count = counts_q;
+      counted.entries = product_q;
+      counted.field_count = counts_q;
     end
   end
 
@@ -253,7 +290,6 @@ module ila_rule_expander
       .string_o      (gen_string)
   );
 
-  // the counting pass writes the bank that emission does not read
   ila_rule_expander_buffer #(
       .RangeW(RangeW),
       .IndexW(IndexW)
@@ -261,56 +297,121 @@ module ila_rule_expander
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (gen_string_valid && (32'(strings_q) < Strings)),
-      .write_bank_i  (bank_q),
+      .write_bank_i  (count_bank_q),
       .write_field_i (2'(field_q)),
       .write_index_i (IndexW'(strings_q)),
       .write_string_i(gen_string),
-      .read_bank_i   (emit_q.bank),
+      .read_bank_i   (head_bank_q),
       .read_index_i  (read_index),
       .read_string_o (read_string)
   );
 
-  // emission
-  always_comb begin
-    emit_state_d = emit_state_q;
-    emit_start   = 1'b0;
-    unique case (emit_state_q)
-      EMIT_IDLE: begin
-        if (handoff) emit_state_d = EMIT_HEADER;
-      end
-      EMIT_HEADER: begin
-        if (hdr_ready_i) begin
-          if (emit_q.header.opcode == OP_INSERT && emit_q.header.status == ST_OK) begin
-            emit_start   = 1'b1;
-            emit_state_d = EMIT_ENTRIES;
-          end else begin
-            emit_state_d = EMIT_IDLE;
-          end
+  // rule data beside the strings, written when the rule leaves the counting pass
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (handoff && count_holds_q && status_q == ST_OK && 32'(count_bank_q) == bank) begin
+        bank_rule_q[bank].pattern <= count_q.pattern;
+        bank_rule_q[bank].place   <= count_q.place;
+        bank_rule_q[bank].counts  <= counts_q;
+        for (int unsigned field = 0; field < NUM_RANGES; field++) begin
+          bank_rule_q[bank].chunks[field] <= mode_chunk(count_q.fields[field].mode);
         end
       end
-      default: begin
-        if (emit_done) emit_state_d = EMIT_IDLE;
-      end
-    endcase
+    end
   end
+
+  // header slot
+  assign hdr_fire = hdr_valid_q && hdr_ready_i;
+  assign accept   = hdr_fire && hdr_holds_q && hdr_accept_i;
+  assign refuse   = hdr_fire && hdr_holds_q && !hdr_accept_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_state_q <= EMIT_IDLE;
-    end else begin
-      emit_state_q <= emit_state_d;
+      hdr_valid_q <= 1'b0;
+      hdr_holds_q <= 1'b0;
+      hdr_bank_q  <= 1'b0;
+    end else if (handoff) begin
+      hdr_valid_q <= 1'b1;
+      hdr_holds_q <= count_holds_q && (status_q == ST_OK);
+      hdr_bank_q  <= count_bank_q;
+    end else if (hdr_fire) begin
+      hdr_valid_q <= 1'b0;
+      hdr_holds_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (handoff) begin
-      emit_q <= counted;
+      hdr_q <= counted;
     end
   end
 
-  for (genvar field = 0; field < NUM_RANGES; field++) begin : g_chunk
-    assign emit_chunks[field] = mode_chunk(emit_q.modes[field]);
+  assign hdr_valid_o = hdr_valid_q;
+  assign hdr_o = hdr_q;
+
+  // a rule accepted into an empty queue starts emitting in the cycle of its header
+  assign emit_start = (head_valid_q || accept) && !head_started_q && !emit_busy;
+
+  // accepted rules in header order, the head emitting and the tail waiting
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_bank_q <= 1'b0;
+      head_started_q <= 1'b0;
+      tail_valid_q <= 1'b0;
+      tail_bank_q <= 1'b0;
+    end else begin
+      if (emit_done) begin
+        head_started_q <= 1'b0;
+        if (tail_valid_q) begin
+          head_bank_q  <= tail_bank_q;
+          tail_valid_q <= 1'b0;
+        end else if (accept) begin
+          head_bank_q <= hdr_bank_q;
+        end else begin
+          head_valid_q <= 1'b0;
+        end
+      end else begin
+        if (emit_start) begin
+          head_started_q <= 1'b1;
+        end
+        if (accept && head_valid_q) begin
+          tail_valid_q <= 1'b1;
+          tail_bank_q  <= hdr_bank_q;
+        end else if (accept) begin
+          head_valid_q <= 1'b1;
+          head_bank_q  <= hdr_bank_q;
+        end
+      end
+    end
   end
+
+  // bank ownership
+  always_comb begin
+    release_bank = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (handoff && count_holds_q && status_q != ST_OK && 32'(count_bank_q) == bank) begin
+        release_bank[bank] = 1'b1;
+      end
+      if (refuse && 32'(hdr_bank_q) == bank) begin
+        release_bank[bank] = 1'b1;
+      end
+      if (emit_done && 32'(head_bank_q) == bank) begin
+        release_bank[bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= (held_q | allocate) & ~release_bank;
+    end
+  end
+
+  // emission
+  assign emit_rule = bank_rule_q[head_bank_q];
 
   ila_rule_expander_emit #(
       .RangeW(RangeW),
@@ -319,37 +420,71 @@ module ila_rule_expander
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (emit_start),
-      .counts_i     (emit_q.header.field_count),
-      .chunks_i     (emit_chunks),
-      .place_i      (emit_q.place),
-      .pattern_i    (emit_q.pattern),
+      .counts_i     (emit_rule.counts),
+      .chunks_i     (emit_rule.chunks),
+      .place_i      (emit_rule.place),
+      .pattern_i    (emit_rule.pattern),
       .read_index_o (read_index),
       .read_string_i(read_string),
       .entry_valid_o(entry_valid_o),
       .entry_ready_i(entry_ready_i),
       .entry_o      (entry_o),
       .entry_last_o (entry_last_o),
-      .discard_i    (entry_discard_i && (emit_state_q == EMIT_ENTRIES)),
       .busy_o       (emit_busy),
       .done_o       (emit_done)
   );
 
-  assign hdr_valid_o = (emit_state_q == EMIT_HEADER);
-  assign hdr_o = emit_q.header;
+`ifndef SYNTHESIS
+  // owners of each bank and commands without a header, for the checks below
+  logic [Banks-1:0][2:0] owners;
+  logic [1:0] open_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      owners[bank] = 3'(count_holds_q && 32'(count_bank_q) == bank)
+          + 3'(hdr_valid_q && hdr_holds_q && 32'(hdr_bank_q) == bank)
+          + 3'(head_valid_q && 32'(head_bank_q) == bank)
+          + 3'(tail_valid_q && 32'(tail_bank_q) == bank);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + 2'(cmd_take) - 2'(hdr_fire);
+    end
+  end
+`endif
 
   `ILA_ASSERT_KNOWN(CountStateKnown, count_state_q, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(EmitStateKnown, emit_state_q, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(HeaderValidKnown, hdr_valid_o, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(AcceptKnown, hdr_fire && hdr_holds_q ? hdr_accept_i : 1'b0, clk_i, rst_ni)
   // the sampled-value check reads the reset as a synchronous disable
   /* verilator lint_off SYNCASYNCNET */
   `ILA_ASSERT_STABLE(HeaderStable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
-  `ILA_ASSERT(BanksApart, gen_string_valid && (emit_state_q != EMIT_IDLE) |-> bank_q != emit_q.bank,
+  `ILA_ASSERT(OneHeaderPerCommand,
+              32'(open_q) == 32'(count_state_q != COUNT_IDLE) + 32'(hdr_valid_q), clk_i, rst_ni)
+  `ILA_ASSERT(BankOwners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
+              rst_ni)
+  `ILA_ASSERT(BanksApart,
+              gen_string_valid && emit_busy |-> count_holds_q && count_bank_q != head_bank_q,
               clk_i, rst_ni)
+  `ILA_ASSERT(BankRuleSteady,
+              handoff && count_holds_q && head_valid_q |-> count_bank_q != head_bank_q, clk_i,
+              rst_ni)
   `ILA_ASSERT(FieldStringsBounded, gen_string_valid |-> 32'(strings_q) < Strings, clk_i, rst_ni)
-  `ILA_ASSERT(EntriesOnlyInEmission, entry_valid_o |-> emit_state_q == EMIT_ENTRIES, clk_i, rst_ni)
-  `ILA_ASSERT(DiscardAfterHeader, entry_discard_i |-> emit_state_q == EMIT_ENTRIES, clk_i, rst_ni)
+  `ILA_ASSERT(EntriesOnlyAccepted, entry_valid_o |-> head_valid_q && head_started_q, clk_i, rst_ni)
+  `ILA_ASSERT(AcceptIntoFreeSlot, accept |-> !tail_valid_q, clk_i, rst_ni)
+  `ILA_ASSERT(HeldOnlyByOkInsert,
+              hdr_valid_q && hdr_holds_q |-> hdr_q.opcode == OP_INSERT && hdr_q.status == ST_OK,
+              clk_i, rst_ni)
   `ILA_ASSERT(GenOnlyWhileCounting, gen_busy |-> count_state_q == COUNT_WAIT, clk_i, rst_ni)
-  `ILA_ASSERT(EmitIdleWhenFree, emit_state_q != EMIT_ENTRIES |-> !emit_busy, clk_i, rst_ni)
+  `ILA_ASSERT(EmitIdleWhenFree, !head_started_q |-> !emit_busy, clk_i, rst_ni)
   `ILA_COVER(CountDuringEmission, gen_string_valid && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(HeaderDuringEmission, hdr_fire && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(RefuseDuringEmission, refuse && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(BothBanksAccepted, head_valid_q && tail_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -20,7 +20,6 @@ module ila_rule_expander_emit
     input  logic                                           entry_ready_i,
     output tern_t                                          entry_o,
     output logic                                           entry_last_o,
-    input  logic                                           discard_i,
     output logic                                           busy_o,
     output logic                                           done_o
 );
@@ -74,10 +73,6 @@ module ila_rule_expander_emit
       read_last_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_last_q <= 1'b0;
-    end else if (discard_i) begin
-      running_q <= 1'b0;
-      read_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
     end else begin
       if (start_i) begin
         running_q <= 1'b1;
@@ -169,14 +164,12 @@ module ila_rule_expander_emit
   assign entry_o = out_q;
   assign entry_last_o = out_last_q;
   assign busy_o = running_q || read_valid_q || out_valid_q;
-  assign done_o = transfer_last || (discard_i && busy_o);
+  assign done_o = transfer_last;
 
-  // a discard withdraws the offered entry, and the sampled-value check reads the reset as a
-  // synchronous disable
+  // the sampled-value check reads the reset as a synchronous disable
   /* verilator lint_off SYNCASYNCNET */
-  `ILA_ASSERT(EntryStable,
-              entry_valid_o && !entry_ready_i && !discard_i |=> entry_valid_o && $stable
-              ({entry_o, entry_last_o}), clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(EntryStable, entry_valid_o, entry_ready_i, {entry_o, entry_last_o}, clk_i,
+                     rst_ni)
   /* verilator lint_on SYNCASYNCNET */
   `ILA_ASSERT(EmitStartIdle, start_i |-> !busy_o, clk_i, rst_ni)
   `ILA_ASSERT(EmitCountsNonZero,

@@ -23,17 +23,12 @@ package ila_rule_expander_pkg;
 
   typedef enum logic [2:0] {
     COUNT_IDLE  = 3'd0,
-    COUNT_START = 3'd1,
-    COUNT_WAIT  = 3'd2,
-    COUNT_CHECK = 3'd3,
-    COUNT_DONE  = 3'd4
+    COUNT_BANK  = 3'd1,
+    COUNT_START = 3'd2,
+    COUNT_WAIT  = 3'd3,
+    COUNT_CHECK = 3'd4,
+    COUNT_DONE  = 3'd5
   } count_state_e;
-
-  typedef enum logic [1:0] {
-    EMIT_IDLE    = 2'd0,
-    EMIT_HEADER  = 2'd1,
-    EMIT_ENTRIES = 2'd2
-  } emit_state_e;
 
   // source of one key word in an entry
   typedef struct packed {
@@ -52,14 +47,13 @@ package ila_rule_expander_pkg;
     logic [COUNT_W-1:0]          budget;
   } record_t;
 
-  // a counted command during emission
+  // what the emitting pass needs of a rule, kept beside its strings
   typedef struct packed {
-    rule_hdr_t                  header;
-    tern_t                      pattern;
-    placement_t [KEY_WORDS-1:0] place;
-    mode_e [NUM_RANGES-1:0]     modes;
-    logic                       bank;
-  } emission_t;
+    tern_t                                    pattern;
+    placement_t [KEY_WORDS-1:0]               place;
+    chunk_e [NUM_RANGES-1:0]                  chunks;
+    logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts;
+  } bank_rule_t;
 
   function automatic placement_t place_word(logic [SEL_W-1:0] sel, logic [NUM_RANGES-1:0] enable,
                                             mode_e [NUM_RANGES-1:0] mode);

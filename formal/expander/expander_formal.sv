@@ -84,19 +84,19 @@ module expander_formal
   ila_rule_expander #(
       .RangeW(RangeW)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cmd_valid_i    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_i          (cmd),
-      .hdr_valid_o    (hdr_valid),
-      .hdr_ready_i    (1'b1),
-      .hdr_o          (hdr),
-      .entry_valid_o  (entry_valid),
-      .entry_ready_i  (1'b1),
-      .entry_o        (entry),
-      .entry_last_o   (entry_last),
-      .entry_discard_i(1'b0)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .hdr_valid_o  (hdr_valid),
+      .hdr_ready_i  (1'b1),
+      .hdr_o        (hdr),
+      .hdr_accept_i (1'b1),
+      .entry_valid_o(entry_valid),
+      .entry_ready_i(1'b1),
+      .entry_o      (entry),
+      .entry_last_o (entry_last)
   );
 
   ila_range_encoder #(

@@ -258,8 +258,11 @@ class Writer:
         self.width = width
         self.commands = 0
 
-    def profile(self, gap, entry_ready, hdr_ready):
-        self.out.write(f"R {gap} {entry_ready} {hdr_ready}\n")
+    def profile(self, gap, entry_ready, hdr_ready, refuse):
+        self.out.write(f"R {gap} {entry_ready} {hdr_ready} {refuse}\n")
+
+    def reset(self, cycles):
+        self.out.write(f"T {cycles}\n")
 
     def strings_line(self, field, strings, c):
         self.out.write(f"S {field} {len(strings)}")
@@ -288,7 +291,7 @@ class Writer:
             self.out.write(f" {c['lo'][f]} {c['hi'][f]}")
         for sel in c['sel']:
             self.out.write(f" {sel}")
-        self.out.write(f" {c['discard']}\n")
+        self.out.write("\n")
         self.commands += 1
 
         status, fields = expected(c, self.width)
@@ -333,7 +336,7 @@ def base_command(rng, width):
         'value': rng.getrandbits(320), 'care': rng.getrandbits(320), 'budget': 900,
         'first': rng.randrange(8), 'last': rng.randrange(8),
         'enable': [0, 0, 0], 'mode': [0, 0, 0], 'lo': [0, 0, 0], 'hi': [0, 0, 0],
-        'sel': [rng.randrange(64) for _ in range(KEY_WORDS)], 'discard': -1,
+        'sel': [rng.randrange(64) for _ in range(KEY_WORDS)],
     }
 
 
@@ -404,7 +407,11 @@ def chunk_parity_ranges(rng, width, count):
 def write_exhaustive(out, width):
     w = Writer(out, width)
     top = (1 << width) - 1
-    w.profile(10, 90, 90)
+    # the small width is short enough to run with a slow consumer, so headers overlap entries
+    if width <= 4:
+        w.profile(0, 10, 90, 0)
+    else:
+        w.profile(10, 90, 90, 0)
     for lo in range(top + 1):
         for hi in range(lo, top + 1):
             w.group(lo, hi)
@@ -418,7 +425,7 @@ def write_random(out, width, seed):
     top = (1 << width) - 1
 
     # single-field groups in all seven modes
-    w.profile(20, 80, 80)
+    w.profile(20, 80, 80, 0)
     for lo, hi in directed_ranges(width):
         w.group(lo, hi)
     for lo, hi in chunk_parity_ranges(rng, width, 150):
@@ -427,7 +434,7 @@ def write_random(out, width, seed):
         w.group(*random_range(rng, width))
 
     # cross product and overlay, one to three fields in every field position
-    w.profile(30, 70, 70)
+    w.profile(30, 70, 70, 20)
     for _ in range(150):
         fields = sorted(rng.sample(range(3), rng.randint(1, 3)))
         c = placed_command(rng, width, fields, small=len(fields) == 3)
@@ -481,19 +488,37 @@ def write_random(out, width, seed):
     c['status'] = ST_FORMAT
     w.command(c)
 
-    # discard after a random number of entries
-    w.profile(10, 60, 80)
-    for _ in range(40):
-        c = placed_command(rng, width, [0, 1])
-        status, fields = expected(c, width)
-        if status == ST_OK:
-            n = len(fields[0]) * len(fields[1])
-            if n > 1:
-                c['discard'] = rng.randrange(n)
+    # refusals by the update engine while the previous rule still emits, mixed with deletes
+    # and commands refused by their status
+    w.profile(0, 10, 90, 50)
+    for _ in range(400):
+        fields = sorted(rng.sample(range(3), rng.randint(1, 2)))
+        c = placed_command(rng, width, fields)
+        for f in fields:
+            a, b = rng.randint(0, top), rng.randint(0, top)
+            c['lo'][f], c['hi'][f] = min(a, b), max(a, b)
+        c['budget'] = 65535
         w.command(c)
+        r = rng.random()
+        if r < 0.2:
+            d = base_command(rng, width)
+            d['op'] = d['raw'] = OP_DELETE
+            d['status'] = rng.choice([ST_OK, ST_OK, ST_RULE])
+            w.command(d)
+        elif r < 0.3:
+            d = placed_command(rng, width, [0])
+            d['status'] = rng.choice([ST_PROFILE, ST_RULE, ST_EXISTS])
+            w.command(d)
+
+    # reset with commands, headers and entries in flight
+    for cycles in (5, 40, 150, 400):
+        w.profile(0, 30, 50, 20)
+        for _ in range(6):
+            w.command(placed_command(rng, width, [0, 1]))
+        w.reset(cycles)
 
     # back to back, counted during the previous emission under backpressure
-    w.profile(0, 25, 90)
+    w.profile(0, 10, 90, 10)
     for _ in range(120):
         c = placed_command(rng, width, sorted(rng.sample(range(3), rng.randint(1, 2))))
         w.command(c)

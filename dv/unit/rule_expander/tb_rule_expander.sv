@@ -12,12 +12,14 @@ module tb_rule_expander
 
   // expected command as the checker sees it
   typedef struct {
+    int        serial;
     rule_hdr_t header;
     int        entries;
-    int        discard;
     int        group_mode;
     int        lo;
     int        hi;
+    longint    taken;
+    longint    counting;
   } expect_t;
 
   logic clk;
@@ -32,24 +34,24 @@ module tb_rule_expander
   logic entry_ready;
   tern_t entry;
   logic entry_last;
-  logic entry_discard;
+  logic hdr_accept;
 
   ila_rule_expander #(
       .RangeW(RangeW)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cmd_valid_i    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_i          (cmd),
-      .hdr_valid_o    (hdr_valid),
-      .hdr_ready_i    (hdr_ready),
-      .hdr_o          (hdr),
-      .entry_valid_o  (entry_valid),
-      .entry_ready_i  (entry_ready),
-      .entry_o        (entry),
-      .entry_last_o   (entry_last),
-      .entry_discard_i(entry_discard)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .hdr_valid_o  (hdr_valid),
+      .hdr_ready_i  (hdr_ready),
+      .hdr_o        (hdr),
+      .entry_valid_o(entry_valid),
+      .entry_ready_i(entry_ready),
+      .entry_o      (entry),
+      .entry_last_o (entry_last),
+      .hdr_accept_i (hdr_accept)
   );
 
   initial clk = 1'b0;
@@ -98,12 +100,15 @@ module tb_rule_expander
   int gap_pct;
   int entry_ready_pct;
   int hdr_ready_pct;
+  int refuse_pct;
+  int reset_wait;
   bit file_done;
   int rule_serial;
+  int command_serial;
 
   cmd_t send_q[$];
   expect_t expect_q[$];
-  tern_t expect_entry_q[$];
+  tern_t entries_of[int][$];
 
   // field strings read for the command being built
   code_t str_value[NUM_RANGES][MaxStrings];
@@ -122,7 +127,7 @@ module tb_rule_expander
   endfunction
 
   // expected header, and the strings of every enabled field of an OK insert
-  function automatic void read_expected(cmd_t c, int discard, int group_mode);
+  function automatic void read_expected(cmd_t c, int group_mode);
     expect_t e;
     string tag;
     int status;
@@ -143,7 +148,7 @@ module tb_rule_expander
     for (int f = 0; f < NUM_RANGES; f++) e.header.field_count[f] = FIELD_COUNT_W'(counts[f]);
     e.header.first_bank = c.snapshot.first_bank;
     e.header.last_bank = c.snapshot.last_bank;
-    e.discard = discard;
+    e.serial = command_serial++;
     e.group_mode = group_mode;
     e.lo = int'(c.ranges[0].lo);
     e.hi = int'(c.ranges[0].hi);
@@ -168,6 +173,7 @@ module tb_rule_expander
     end
     if (str_count[0] * str_count[1] * str_count[2] != e.entries) fail("vector file: count");
     expect_q.push_back(e);
+    entries_of[e.serial] = {};
     // cross product, highest-numbered field fastest
     for (int i0 = 0; i0 < str_count[0]; i0++) begin
       for (int i1 = 0; i1 < str_count[1]; i1++) begin
@@ -191,7 +197,7 @@ module tb_rule_expander
             t.value[16*word+:16] = str_value[f][index[f]][16*k+:16];
             t.care[16*word+:16]  = str_care[f][index[f]][16*k+:16];
           end
-          expect_entry_q.push_back(t);
+          entries_of[e.serial].push_back(t);
         end
       end
     end
@@ -219,6 +225,9 @@ module tb_rule_expander
       gap_pct = scan_int();
       entry_ready_pct = scan_int();
       hdr_ready_pct = scan_int();
+      refuse_pct = scan_int();
+    end else if (tag == "T") begin
+      reset_wait = scan_int();
     end else if (tag == "X") begin
       int lo;
       int hi;
@@ -236,14 +245,13 @@ module tb_rule_expander
         c.snapshot.ranges[0].mode = mode_e'(mode);
         for (int k = 0; k < 4; k++) c.snapshot.key_sel[k] = SEL_W'(32 + k);
         send_q.push_back(c);
-        read_expected(c, -1, mode);
+        read_expected(c, mode);
       end
     end else if (tag == "C") begin
       cmd_t c;
       logic [63:0] action;
       logic [KEY_W-1:0] value;
       logic [KEY_W-1:0] care;
-      int discard;
       c = blank_command();
       c.opcode = opcode_e'(scan_int());
       c.raw_opcode = 4'(scan_int());
@@ -269,9 +277,8 @@ module tb_rule_expander
       for (int word = 0; word < int'(KEY_WORDS); word++) begin
         c.snapshot.key_sel[word] = SEL_W'(scan_int());
       end
-      discard = scan_int();
       send_q.push_back(c);
-      read_expected(c, discard, -1);
+      read_expected(c, -1);
     end else begin
       fail({"vector file: unknown line ", tag});
     end
@@ -339,81 +346,118 @@ module tb_rule_expander
 
   // driver and checker, sampled at the rising edge
   bit have_cmd;
-  bit in_entries;
-  expect_t current;
-  int seen;
   int idle_cycles;
   longint cycles;
   int commands_done;
   longint entries_done;
-  int overlaps;
-  int overlap_writes;
-  longint accept_cycle_q[$];
-  longint count_cycles_q[$];
-  longint count_start;
+  int seen;
+  int accepted;
+  int refused;
+  int resets;
+  int header_overlaps;
+  int refuse_overlaps;
+  int count_overlaps;
+  int held_headers;
+  int min_held_headers;
+  int min_header_overlaps;
+  int min_refuse_overlaps;
+  int min_count_overlaps;
+  int reset_hold;
+  expect_t rule_of[int];
+  int accepted_q[$];
+  longint take_cycle_q[$];
+  longint counting_q[$];
+  longint counting;
+  longint longest_counting;
+  longint longest_latency;
   longint longest_alone;
   longint longest_mode[GroupModes];
-  ila_rule_expander_pkg::count_state_e count_state_seen;
-  longint max_latency;
-  int discards;
-  int min_overlaps;
-  bit discard_done;
+  longint least_excess;
+
+  // intake, hand-over, header and two emission stages around the counting pass
+  localparam longint Overhead = 4;
 
   initial begin
     if (!$value$plusargs("vectors=%s", vectors)) fail("no +vectors file");
-    if (!$value$plusargs("min_overlaps=%d", min_overlaps)) min_overlaps = 0;
+    if (!$value$plusargs("min_header_overlaps=%d", min_header_overlaps)) min_header_overlaps = 0;
+    if (!$value$plusargs("min_refuse_overlaps=%d", min_refuse_overlaps)) min_refuse_overlaps = 0;
+    if (!$value$plusargs("min_count_overlaps=%d", min_count_overlaps)) min_count_overlaps = 0;
+    if (!$value$plusargs("min_held_headers=%d", min_held_headers)) min_held_headers = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rule_expander";
     fd = $fopen(vectors, "r");
     if (fd == 0) fail({"cannot open ", vectors});
     gap_pct = 20;
     entry_ready_pct = 80;
     hdr_ready_pct = 80;
+    refuse_pct = 0;
+    reset_wait = -1;
+    least_excess = -1;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
     hdr_ready = 1'b0;
+    hdr_accept = 1'b0;
     entry_ready = 1'b0;
-    entry_discard = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
   end
 
-  function automatic void finish_command();
+  function automatic void finish_rule(expect_t rule);
     longint latency;
-    void'(expect_q.pop_front());
-    latency = cycles - accept_cycle_q.pop_front();
-    // accept, count, hand over, header, two pipeline stages and one entry per cycle
-    if (count_cycles_q.size() != 0) begin
-      longint alone;
-      alone = count_cycles_q.pop_front() + 4 + longint'(current.entries);
-      if (alone > longest_alone) longest_alone = alone;
-      if (current.group_mode >= 0 && alone > longest_mode[current.group_mode]) begin
-        longest_mode[current.group_mode] = alone;
-      end
+    longint alone;
+    latency = cycles - rule.taken;
+    alone   = rule.counting + longint'(rule.entries) + Overhead;
+    if (latency < alone) fail($sformatf("rule %0d ended before its bound", rule.header.rule));
+    if (least_excess < 0 || latency - alone < least_excess) least_excess = latency - alone;
+    if (latency > longest_latency) longest_latency = latency;
+    if (alone > longest_alone) longest_alone = alone;
+    if (rule.group_mode >= 0) begin
+      if (alone > longest_mode[rule.group_mode]) longest_mode[rule.group_mode] = alone;
+      group_count[rule.group_mode] = int'(rule.header.field_count[0]);
+      if (rule.group_mode == int'(GroupModes) - 1) check_group(rule.lo, rule.hi);
     end
-    if (latency > max_latency) max_latency = latency;
-    in_entries = 1'b0;
     commands_done++;
-    if (current.group_mode >= 0) begin
-      group_count[current.group_mode] = int'(current.header.field_count[0]);
-      if (current.group_mode == int'(GroupModes) - 1) check_group(current.lo, current.hi);
+  endfunction
+
+  // everything in flight is lost at a reset, and the file has been read up to the reset
+  function automatic void flush();
+    if (send_q.size() != 0 || have_cmd) fail("reset with commands still to send");
+    expect_q.delete();
+    entries_of.delete();
+    rule_of.delete();
+    accepted_q.delete();
+    take_cycle_q.delete();
+    counting_q.delete();
+    counting = 0;
+    seen = 0;
+    for (int mode = 0; mode < int'(GroupModes); mode++) begin
+      group_value[mode].delete();
+      group_care[mode].delete();
     end
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      if (reset_hold > 0) begin
+        if (hdr_valid || entry_valid) fail("valid during reset");
+        reset_hold--;
+        if (reset_hold == 0) rst_n <= 1'b1;
+      end
+    end else begin
       bit progress;
+      bit emitting;
       progress = 1'b0;
       cycles++;
+      emitting = accepted_q.size() != 0;
 
       // command stream
       if (cmd_valid && cmd_ready) begin
-        accept_cycle_q.push_back(cycles);
+        take_cycle_q.push_back(cycles);
         progress = 1'b1;
         have_cmd = 1'b0;
-        if (in_entries || hdr_valid) overlaps++;
       end
-      while (!have_cmd && !file_done) begin
+      while (!have_cmd && !file_done && reset_wait < 0) begin
         if (send_q.size() == 0) read_next();
         if (send_q.size() != 0) begin
           cmd <= send_q.pop_front();
@@ -425,108 +469,155 @@ module tb_rule_expander
         cmd_valid <= ($urandom_range(99, 0) >= gap_pct);
       end
 
-      if (hdr_valid && in_entries) fail("header offered while entries are outstanding");
-      if (entry_valid && !in_entries) fail("entry offered outside a rule");
-
-      // discard pulse lasts one cycle, the rest of the rule is dropped
-      if (entry_discard) begin
-        int drop;
-        drop = current.entries - seen;
-        repeat (drop) void'(expect_entry_q.pop_front());
-        discards++;
-        finish_command();
-        progress = 1'b1;
-      end
-
-      // headers
+      // headers, one per command in command order
       if (hdr_valid && hdr_ready) begin
+        expect_t current;
         progress = 1'b1;
         if (expect_q.size() == 0) fail("unexpected header");
-        current = expect_q[0];
+        current = expect_q.pop_front();
         if (hdr !== current.header) begin
           fail($sformatf(
                "header of rule %0d: got %p, expected %p", current.header.rule, hdr, current.header
                ));
         end
-        if (current.entries > 0) begin
-          in_entries = 1'b1;
-          seen = 0;
-          discard_done = 1'b0;
-          for (int mode = 0; mode < int'(GroupModes); mode++) begin
-            if (current.group_mode == mode) begin
-              group_value[mode].delete();
-              group_care[mode].delete();
-            end
-          end
+        if (take_cycle_q.size() == 0 || counting_q.size() == 0) fail("header before its command");
+        current.taken = take_cycle_q.pop_front();
+        current.counting = counting_q.pop_front();
+        if (emitting) header_overlaps++;
+        if (accepted_q.size() == 2 && current.entries == 0) held_headers++;
+        if (current.entries > 0 && hdr_accept) begin
+          rule_of[current.serial] = current;
+          accepted_q.push_back(current.serial);
+          accepted++;
         end else begin
-          finish_command();
+          if (current.entries > 0) begin
+            refused++;
+            if (emitting) refuse_overlaps++;
+          end
+          if (entries_of.exists(current.serial)) entries_of.delete(current.serial);
+          commands_done++;
         end
       end
 
-      // entries
-      if (entry_valid && entry_ready && !entry_discard) begin
+      // entries of accepted rules in header order
+      if (entry_valid && entry_ready) begin
+        int serial;
+        expect_t rule;
         tern_t want;
         progress = 1'b1;
-        want = expect_entry_q.pop_front();
+        if (accepted_q.size() == 0) fail("entry without an accepted insert");
+        serial = accepted_q[0];
+        rule   = rule_of[serial];
+        if (entries_of[serial].size() == 0) fail("entry beyond the end of a rule");
+        want = entries_of[serial].pop_front();
         if (entry !== want) begin
           fail($sformatf(
                "entry %0d of rule %0d differs: got %h, expected %h",
                seen,
-               current.header.rule,
+               rule.header.rule,
                entry,
                want
                ));
         end
         seen++;
         entries_done++;
-        if (entry_last !== (seen == current.entries)) fail("entry_last_o misplaced");
-        if (current.group_mode >= 0) begin
-          group_value[current.group_mode].push_back(entry.value[ENC_W-1:0]);
-          group_care[current.group_mode].push_back(entry.care[ENC_W-1:0]);
+        if (entry_last !== (seen == rule.entries)) fail("entry_last_o misplaced");
+        if (rule.group_mode >= 0) begin
+          if (seen == 1) begin
+            group_value[rule.group_mode].delete();
+            group_care[rule.group_mode].delete();
+          end
+          group_value[rule.group_mode].push_back(entry.value[ENC_W-1:0]);
+          group_care[rule.group_mode].push_back(entry.care[ENC_W-1:0]);
         end
-        if (seen == current.entries) finish_command();
+        if (seen == rule.entries) begin
+          void'(accepted_q.pop_front());
+          entries_of.delete(serial);
+          rule_of.delete(serial);
+          seen = 0;
+          finish_rule(rule);
+        end
       end
 
-      entry_discard <= 1'b0;
+      // engine side, group rules are always taken so that their groups can be checked
       entry_ready <= ($urandom_range(99, 0) < entry_ready_pct);
       hdr_ready <= ($urandom_range(99, 0) < hdr_ready_pct);
-      if (in_entries && current.discard >= 0 && seen == current.discard && !discard_done
-          && !entry_discard) begin
-        entry_discard <= 1'b1;
-        entry_ready   <= 1'b0;
-        discard_done = 1'b1;
+      hdr_accept <= ($urandom_range(
+          99, 0
+      ) >= refuse_pct) || (expect_q.size() != 0 && expect_q[0].group_mode >= 0);
+
+      // cycles of the counting pass of each command, read inside the design
+      if (dut.count_state_q inside {ila_rule_expander_pkg::COUNT_START,
+                                    ila_rule_expander_pkg::COUNT_WAIT,
+                                    ila_rule_expander_pkg::COUNT_CHECK}) begin
+        counting++;
+      end
+      if (dut.count_state_q == ila_rule_expander_pkg::COUNT_DONE && dut.handoff) begin
+        counting_q.push_back(counting);
+        if (counting > longest_counting) longest_counting = counting;
+        counting = 0;
       end
 
-      // counting time of each command, read inside the design for the proof bound
-      if (cmd_valid && cmd_ready) count_start = cycles;
-      if (dut.count_state_q == ila_rule_expander_pkg::COUNT_DONE
-          && dut.count_state_q != count_state_seen) begin
-        count_cycles_q.push_back(cycles - count_start);
-      end
-      count_state_seen = dut.count_state_q;
-
-      // strings of the next rule written while this rule's entries are emitted
-      if (in_entries && dut.gen_string_valid) overlap_writes++;
+      // strings of a later rule written while this rule's entries are emitted
+      if (emitting && dut.gen_string_valid) count_overlaps++;
 
       idle_cycles = progress ? 0 : idle_cycles + 1;
       if (idle_cycles > int'(Watchdog)) fail("watchdog: no progress");
 
-      if (file_done && !have_cmd && !cmd_valid && expect_q.size() == 0) begin
-        if (expect_entry_q.size() != 0) fail("expected entries left over");
-        if (overlap_writes < min_overlaps) begin
+      // reset with the file read up to here
+      if (reset_wait == 0) begin
+        rst_n <= 1'b0;
+        cmd_valid <= 1'b0;
+        reset_hold = 3;
+        reset_wait = -1;
+        resets++;
+        flush();
+      end else if (reset_wait > 0 && !have_cmd) begin
+        reset_wait--;
+      end
+
+      if (file_done && !have_cmd && !cmd_valid && expect_q.size() == 0
+          && accepted_q.size() == 0) begin
+        if (entries_of.size() != 0) fail("expected entries left over");
+        if (header_overlaps < min_header_overlaps) begin
           fail($sformatf(
-               "only %0d strings were counted during an emission, %0d needed",
-               overlap_writes,
-               min_overlaps
+               "only %0d headers were taken during an emission, %0d needed",
+               header_overlaps,
+               min_header_overlaps
                ));
         end
-        $display("commands %0d, entries %0d, groups %0d, values %0d, discards %0d", commands_done,
-                 entries_done, groups_checked, values_checked, discards);
-        $display("taken during an emission %0d, strings counted during an emission %0d", overlaps,
-                 overlap_writes);
-        $display("cycles %0d, longest from command to last entry %0d", cycles, max_latency);
-        $display("longest expansion of a command alone %0d cycles, by mode %p", longest_alone,
-                 longest_mode);
+        if (refuse_overlaps < min_refuse_overlaps) begin
+          fail($sformatf(
+               "only %0d rules were refused during an emission, %0d needed",
+               refuse_overlaps,
+               min_refuse_overlaps
+               ));
+        end
+        if (held_headers < min_held_headers) begin
+          fail($sformatf(
+               "only %0d headers without a bank were taken with both banks held, %0d needed",
+               held_headers,
+               min_held_headers
+               ));
+        end
+        if (count_overlaps < min_count_overlaps) begin
+          fail($sformatf(
+               "only %0d strings were counted during an emission, %0d needed",
+               count_overlaps,
+               min_count_overlaps
+               ));
+        end
+        $display("commands %0d, entries %0d, groups %0d, values %0d", commands_done, entries_done,
+                 groups_checked, values_checked);
+        $display("inserts taken %0d, refused %0d, resets %0d", accepted, refused, resets);
+        $display("during an emission: headers %0d, refusals %0d, strings counted %0d",
+                 header_overlaps, refuse_overlaps, count_overlaps);
+        $display("headers without a bank taken with both banks held %0d", held_headers);
+        $display("longest counting pass %0d cycles, longest from command to last entry %0d",
+                 longest_counting, longest_latency);
+        $display("longest expansion of a command alone %0d cycles, least wait beyond it %0d",
+                 longest_alone, least_excess);
+        $display("longest expansion alone by mode %p", longest_mode);
         $display("PASS %s", test_name);
         $finish;
       end

@@ -3,7 +3,7 @@ RULE_EXPANDER_SRC := rtl/ila_pkg.sv rtl/ila_rule_expander_pkg.sv rtl/ila_rule_ex
 	dv/unit/rule_expander/tb_rule_expander.sv
 RULE_EXPANDER_MODEL := dv/unit/rule_expander/expander_vectors.py
 
-# random and directed at 16 bits, cross product, statuses, discard, back to back
+# random and directed at 16 bits, cross product, statuses, refusals, resets, back to back
 TESTS += rule_expander
 test-rule_expander:
 	mkdir -p $(BUILD)/rule_expander
@@ -12,7 +12,8 @@ test-rule_expander:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_rule_expander -GRangeW=16 \
 		--Mdir $(BUILD)/rule_expander -o sim $(RULE_EXPANDER_SRC)
 	$(BUILD)/rule_expander/sim +verilator+seed+1 +verilator+rand+reset+2 \
-		+vectors=$(BUILD)/rule_expander/vectors.txt +min_overlaps=100 +test=rule_expander
+		+vectors=$(BUILD)/rule_expander/vectors.txt +min_count_overlaps=8000 \
+		+min_header_overlaps=400 +min_refuse_overlaps=100 +min_held_headers=50 +test=rule_expander
 
 # every range at 8 bits in all seven modes
 TESTS += rule_expander_w8
@@ -34,4 +35,5 @@ test-rule_expander_w4:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_rule_expander -GRangeW=4 \
 		--Mdir $(BUILD)/rule_expander_w4 -o sim $(RULE_EXPANDER_SRC)
 	$(BUILD)/rule_expander_w4/sim +verilator+seed+3 +verilator+rand+reset+2 \
-		+vectors=$(BUILD)/rule_expander_w4/vectors.txt +test=rule_expander_w4
+		+vectors=$(BUILD)/rule_expander_w4/vectors.txt +min_header_overlaps=300 \
+		+test=rule_expander_w4
