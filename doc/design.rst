@@ -138,10 +138,12 @@ disturbed. Reset empties both banks, the queue and the header slot.
 
 A rule alone reaches its last entry 4 cycles plus its counting pass plus one
 cycle per entry after its command is taken. The counting pass runs the fields
-one after another at about two cycles per level visited in the recursion, and
-its longest run in ``make test-rule_expander`` is 166 cycles. With one entry
-write in 16 cycles the count stays hidden behind the writes of the previous
-rule whenever that rule has more than about ten entries.
+one after another at about two cycles per level visited in the recursion. In
+``make test-rule_expander`` the longest single field counts for 97 cycles
+(prefix) and the longest rule for 166 cycles, so a rule of three such fields
+would count for about 300 cycles. With one entry write in 16 cycles, the count
+is hidden behind the writes of the previous rule when that rule has about 20
+entries or more.
 
 Update engine
 -------------

@@ -372,6 +372,7 @@ module tb_rule_expander
   longint longest_latency;
   longint longest_alone;
   longint longest_mode[GroupModes];
+  longint longest_count_mode[GroupModes];
   longint least_excess;
 
   // intake, hand-over, header and two emission stages around the counting pass
@@ -413,6 +414,9 @@ module tb_rule_expander
     if (alone > longest_alone) longest_alone = alone;
     if (rule.group_mode >= 0) begin
       if (alone > longest_mode[rule.group_mode]) longest_mode[rule.group_mode] = alone;
+      if (rule.counting > longest_count_mode[rule.group_mode]) begin
+        longest_count_mode[rule.group_mode] = rule.counting;
+      end
       group_count[rule.group_mode] = int'(rule.header.field_count[0]);
       if (rule.group_mode == int'(GroupModes) - 1) check_group(rule.lo, rule.hi);
     end
@@ -618,6 +622,7 @@ module tb_rule_expander
         $display("longest expansion of a command alone %0d cycles, least wait beyond it %0d",
                  longest_alone, least_excess);
         $display("longest expansion alone by mode %p", longest_mode);
+        $display("longest counting pass of one field by mode %p", longest_count_mode);
         $display("PASS %s", test_name);
         $finish;
       end
