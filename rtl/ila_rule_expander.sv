@@ -14,11 +14,11 @@ module ila_rule_expander
     output logic      hdr_valid_o,
     input  logic      hdr_ready_i,
     output rule_hdr_t hdr_o,
+    input  logic      hdr_accept_i,
     output logic      entry_valid_o,
     input  logic      entry_ready_i,
     output tern_t     entry_o,
-    output logic      entry_last_o,
-    input  logic      hdr_accept_i
+    output logic      entry_last_o
 );
 
   if (RangeW % 4 != 0 || RangeW < 4 || RangeW > RANGE_W) begin : g_bad_width

@@ -30,11 +30,11 @@ module tb_rule_expander
   logic hdr_valid;
   logic hdr_ready;
   rule_hdr_t hdr;
+  logic hdr_accept;
   logic entry_valid;
   logic entry_ready;
   tern_t entry;
   logic entry_last;
-  logic hdr_accept;
 
   ila_rule_expander #(
       .RangeW(RangeW)
@@ -47,11 +47,11 @@ module tb_rule_expander
       .hdr_valid_o  (hdr_valid),
       .hdr_ready_i  (hdr_ready),
       .hdr_o        (hdr),
+      .hdr_accept_i (hdr_accept),
       .entry_valid_o(entry_valid),
       .entry_ready_i(entry_ready),
       .entry_o      (entry),
-      .entry_last_o (entry_last),
-      .hdr_accept_i (hdr_accept)
+      .entry_last_o (entry_last)
   );
 
   initial clk = 1'b0;
