@@ -1,3 +1,5 @@
+`include "ila_assert.svh"
+
 module expander_formal
   import ila_pkg::*;
 #(
@@ -8,6 +10,8 @@ module expander_formal
     parameter int unsigned Bound  = 72
 ) (
     input logic              clk_i,
+    // starts a new run in simulation, held low in the proof
+    input logic              restart_i,
     input logic [RangeW-1:0] lo_i,
     input logic [RangeW-1:0] hi_i,
     input logic [RangeW-1:0] value_i,
@@ -45,7 +49,11 @@ module expander_formal
   assign in_range = (value >= lo) && (value <= hi);
 
   always_ff @(posedge clk_i) begin
-    if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
+    if (restart_i) begin
+      cycle_q <= '0;
+    end else if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
   end
 
   // free inputs taken in the reset cycle and held for the whole run
@@ -78,7 +86,11 @@ module expander_formal
   assign cmd_valid = rst_n && !sent_q;
 
   always_ff @(posedge clk_i) begin
-    if (cmd_valid && cmd_ready) sent_q <= 1'b1;
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      sent_q <= 1'b1;
+    end
   end
 
   ila_rule_expander #(
@@ -111,30 +123,40 @@ module expander_formal
   assign hit = entry_valid && (((key ^ entry.value) & entry.care) == '0);
 
   always_ff @(posedge clk_i) begin
-    if (entry_valid) begin
+    if (!rst_n) begin
+      matched_q <= 1'b0;
+      done_q <= 1'b0;
+    end else if (entry_valid) begin
       matched_q <= matched_q || hit;
       if (entry_last) done_q <= 1'b1;
     end
   end
 
+  logic header_ok;
+  logic match_exact;
+  logic done_in_time;
+
+  assign header_ok = !hdr_valid || (hdr.status == ST_OK);
+  assign match_exact = !(entry_valid && entry_last) || ((matched_q || hit) == in_range);
+  assign done_in_time = (cycle_q != CycleW'(Bound)) || done_q;
+
   // immediate form for the proof
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
+    assume (!restart_i);
     if (rst_n) begin
       assume (mode != MODE_RSVD);
       assume (lo <= hi);
-      if (hdr_valid) assert (hdr.status == ST_OK);
-      if (entry_valid && entry_last) assert ((matched_q || hit) == in_range);
-      if (cycle_q == CycleW'(Bound)) assert (done_q);
+      assert (header_ok);
+      assert (match_exact);
+      assert (done_in_time);
     end
   end
-
-`ifdef VERILATOR
-  // concurrent form for simulation
-  MatchExactlyInside :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    entry_valid && entry_last |-> (matched_q || hit) == in_range);
-  DoneByBound :
-  assert property (@(posedge clk_i) disable iff (!rst_n) cycle_q == CycleW'(Bound) |-> done_q);
 `endif
+
+  // concurrent form for simulation
+  `ILA_ASSERT(HeaderOk_A, header_ok, clk_i, rst_n)
+  `ILA_ASSERT(MatchExactlyInside_A, match_exact, clk_i, rst_n)
+  `ILA_ASSERT(DoneByBound_A, done_in_time, clk_i, rst_n)
 
 endmodule

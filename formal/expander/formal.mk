@@ -1,4 +1,22 @@
+EXPANDER_TASKS := prefix srge dirpe2 dirpe4 cgfe1 cgfe2 cgfe4 \
+	prefix_w4 srge_w4 dirpe2_w4 dirpe4_w4 cgfe1_w4 cgfe2_w4 cgfe4_w4
+
+# the chunk-1 modes at 8 bits take most of an hour together, so CI leaves them out
+EXPANDER_CI_TASKS := dirpe2 dirpe4 cgfe2 cgfe4 \
+	prefix_w4 srge_w4 dirpe2_w4 dirpe4_w4 cgfe1_w4 cgfe2_w4 cgfe4_w4
+
 FORMAL_JOBS += expander
-formal-expander:
-	mkdir -p $(BUILD)/formal
-	sby -f --sequential --prefix $(BUILD)/formal/expander formal/expander/expander.sby
+.PHONY: formal-expander formal-ci $(addprefix formal-expander-,$(EXPANDER_TASKS))
+
+formal-expander: $(addprefix formal-expander-,$(EXPANDER_TASKS))
+
+formal-ci: $(addprefix formal-expander-,$(EXPANDER_CI_TASKS))
+
+$(addprefix formal-expander-,$(EXPANDER_TASKS)): formal-expander-%:
+	@mkdir -p $(BUILD)/formal
+	@if sby -f -d $(BUILD)/formal/expander_$* formal/expander/expander.sby $* \
+	  > $(BUILD)/formal/expander_$*.log 2>&1; then \
+	  echo "PASS expander $* ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' \
+	  $(BUILD)/formal/expander_$*.log) s)"; \
+	else echo "FAIL expander $* (log: $(BUILD)/formal/expander_$*.log)"; \
+	  tail -n 5 $(BUILD)/formal/expander_$*.log; exit 1; fi

@@ -1,8 +1,20 @@
-FORMAL_JOBS += ordering
+ORDERING_TASKS := order atomic spacing cover
 
-formal-ordering:
-	mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/ordering_order formal/ordering/ordering.sby order
-	sby -f -d $(BUILD)/formal/ordering_atomic formal/ordering/ordering.sby atomic
-	sby -f -d $(BUILD)/formal/ordering_spacing formal/ordering/ordering.sby spacing
-	sby -f -d $(BUILD)/formal/ordering_cover formal/ordering/ordering.sby cover
+# CI checks atomicity to the shorter bound, the full bound runs in make formal
+ORDERING_CI_TASKS := order atomic_short spacing cover
+
+FORMAL_JOBS += ordering
+.PHONY: formal-ordering formal-ci $(addprefix formal-ordering-,$(ORDERING_TASKS) atomic_short)
+
+formal-ordering: $(addprefix formal-ordering-,$(ORDERING_TASKS))
+
+formal-ci: $(addprefix formal-ordering-,$(ORDERING_CI_TASKS))
+
+$(addprefix formal-ordering-,$(ORDERING_TASKS) atomic_short): formal-ordering-%:
+	@mkdir -p $(BUILD)/formal
+	@if sby -f -d $(BUILD)/formal/ordering_$* formal/ordering/ordering.sby $* \
+	  > $(BUILD)/formal/ordering_$*.log 2>&1; then \
+	  echo "PASS ordering $* ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' \
+	  $(BUILD)/formal/ordering_$*.log) s)"; \
+	else echo "FAIL ordering $* (log: $(BUILD)/formal/ordering_$*.log)"; \
+	  tail -n 5 $(BUILD)/formal/ordering_$*.log; exit 1; fi

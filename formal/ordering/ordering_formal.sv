@@ -33,9 +33,9 @@ module ordering_formal
     input entry_range_t commit_clr_i
 );
 
-  localparam int unsigned KeyStages = 3;
-  localparam int unsigned ActionStages = 6;
-  localparam int unsigned MaxOutstanding = 13;
+  localparam int unsigned KeyStages = KEY_STAGES;
+  localparam int unsigned ActionStages = ACTION_STAGES;
+  localparam int unsigned MaxOutstanding = MAX_OUTSTANDING;
   localparam int unsigned Slots = 16;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned CountW = SlotW + 1;
