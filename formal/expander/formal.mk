@@ -2,15 +2,13 @@ EXPANDER_TASKS := prefix srge dirpe2 dirpe4 cgfe1 cgfe2 cgfe4 \
 	prefix_w4 srge_w4 dirpe2_w4 dirpe4_w4 cgfe1_w4 cgfe2_w4 cgfe4_w4
 
 # the chunk-1 modes at 8 bits take most of an hour together, so CI leaves them out
-EXPANDER_CI_TASKS := dirpe2 dirpe4 cgfe2 cgfe4 \
-	prefix_w4 srge_w4 dirpe2_w4 dirpe4_w4 cgfe1_w4 cgfe2_w4 cgfe4_w4
+EXPANDER_CI_TASKS := cgfe2 dirpe2 cgfe4 dirpe4 \
+	prefix_w4 srge_w4 cgfe1_w4 dirpe2_w4 cgfe2_w4 dirpe4_w4 cgfe4_w4
 
 FORMAL_JOBS += expander
-.PHONY: formal-expander formal-ci $(addprefix formal-expander-,$(EXPANDER_TASKS))
+.PHONY: formal-expander $(addprefix formal-expander-,$(EXPANDER_TASKS))
 
 formal-expander: $(addprefix formal-expander-,$(EXPANDER_TASKS))
-
-formal-ci: $(addprefix formal-expander-,$(EXPANDER_CI_TASKS))
 
 $(addprefix formal-expander-,$(EXPANDER_TASKS)): formal-expander-%:
 	@mkdir -p $(BUILD)/formal

@@ -1,16 +1,15 @@
-ORDERING_TASKS := order atomic spacing cover
-
-# CI checks atomicity to the shorter bound, the full bound runs in make formal
-ORDERING_CI_TASKS := order atomic_short spacing cover
+ORDERING_TASKS := order atomic cover spacing
 
 FORMAL_JOBS += ordering
-.PHONY: formal-ordering formal-ci $(addprefix formal-ordering-,$(ORDERING_TASKS) atomic_short)
+.PHONY: formal-ordering formal-ci $(addprefix formal-ordering-,$(ORDERING_TASKS))
 
 formal-ordering: $(addprefix formal-ordering-,$(ORDERING_TASKS))
 
-formal-ci: $(addprefix formal-ordering-,$(ORDERING_CI_TASKS))
+# the longest tasks come first, so that make -j packs the rest around them
+formal-ci: $(addprefix formal-ordering-,$(ORDERING_TASKS)) \
+	$(addprefix formal-expander-,$(EXPANDER_CI_TASKS))
 
-$(addprefix formal-ordering-,$(ORDERING_TASKS) atomic_short): formal-ordering-%:
+$(addprefix formal-ordering-,$(ORDERING_TASKS)): formal-ordering-%:
 	@mkdir -p $(BUILD)/formal
 	@if sby -f -d $(BUILD)/formal/ordering_$* formal/ordering/ordering.sby $* \
 	  > $(BUILD)/formal/ordering_$*.log 2>&1; then \

@@ -1,7 +1,6 @@
 [tasks]
 order
 atomic
-atomic_short
 spacing
 cover
 
@@ -10,23 +9,20 @@ order: mode bmc
 order: depth 32
 atomic: mode bmc
 atomic: depth 25
-atomic_short: mode bmc
-atomic_short: depth 23
 spacing: mode prove
 cover: mode cover
 cover: depth 28
+cover: vcd off
 
 [engines]
 order: abc bmc3
 atomic: abc bmc3
-atomic_short: abc bmc3
 spacing: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
 order: read_slang -D ILA_SMALL_TABLE -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_delay.sv ila_fifo.sv ila_sram_sp.sv ila_range_encoder.sv ila_key_builder.sv ila_search_arbiter.sv ila_tcam_macro.sv ila_tcam_bank.sv ila_match_resolver.sv ila_action_fetch.sv ila_result_queue.sv ordering_formal.sv -G DataBits=2 -G CheckAtomic=0 -G CheckSpacing=0 --top ordering_formal
 atomic: read_slang -D ILA_SMALL_TABLE -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_delay.sv ila_fifo.sv ila_sram_sp.sv ila_range_encoder.sv ila_key_builder.sv ila_search_arbiter.sv ila_tcam_macro.sv ila_tcam_bank.sv ila_match_resolver.sv ila_action_fetch.sv ila_result_queue.sv ordering_formal.sv -G DataBits=2 -G CheckOrder=0 -G CheckSpacing=0 --top ordering_formal
-atomic_short: read_slang -D ILA_SMALL_TABLE -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_delay.sv ila_fifo.sv ila_sram_sp.sv ila_range_encoder.sv ila_key_builder.sv ila_search_arbiter.sv ila_tcam_macro.sv ila_tcam_bank.sv ila_match_resolver.sv ila_action_fetch.sv ila_result_queue.sv ordering_formal.sv -G DataBits=2 -G CheckOrder=0 -G CheckSpacing=0 --top ordering_formal
 spacing: read_slang -D ILA_SMALL_TABLE -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_delay.sv ila_fifo.sv ila_sram_sp.sv ila_range_encoder.sv ila_key_builder.sv ila_search_arbiter.sv ila_tcam_macro.sv ila_tcam_bank.sv ila_match_resolver.sv ila_action_fetch.sv ila_result_queue.sv ordering_formal.sv -G DataBits=2 -G CheckOrder=0 -G CheckAtomic=0 --top ordering_formal
 cover: read_slang -D ILA_SMALL_TABLE -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_delay.sv ila_fifo.sv ila_sram_sp.sv ila_range_encoder.sv ila_key_builder.sv ila_search_arbiter.sv ila_tcam_macro.sv ila_tcam_bank.sv ila_match_resolver.sv ila_action_fetch.sv ila_result_queue.sv ordering_formal.sv -G DataBits=2 --top ordering_formal
 prep -flatten -top ordering_formal
