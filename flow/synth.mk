@@ -1,7 +1,11 @@
 SYNTH_DESIGN ?= ila_top
 SYNTH_DIR := $(abspath $(BUILD)/synth)
 SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_DESIGN)/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_DESIGN)/base
 SYNTH_THREADS ?= 2
+# Units above about 1,000 NAND2 equivalents stay modules and ABC maps each on its own. ABC did not
+# finish the flattened top in over an hour.
+SYNTH_HIERARCHICAL ?= 1
 ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	RTL_FILE_LIST=$(abspath $(RTL_F))
 
@@ -16,10 +20,10 @@ SYNTH_UNITS := u_search_arbiter u_key_builder u_match_resolver u_action_fetch u_
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(SYNTH_DIR) DESIGN_NAME=$(SYNTH_DESIGN) NUM_CORES=$(SYNTH_THREADS) \
-		$(SYNTH_RESULTS)/1_2_yosys.v
+		SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) $(SYNTH_RESULTS)/1_2_yosys.v
 	@SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v SYNTH_TOP=$(SYNTH_DESIGN) SYNTH_UNITS="$(SYNTH_UNITS)" \
 	SYNTH_LIBS="$$($(ORFS_MAKE) DESIGN_NAME=$(SYNTH_DESIGN) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 		sta -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/timing.log 2>&1; status=$$?; \
-	grep -E '^ +[0-9]+ +[0-9.]+ cells$$|Chip area|sequential' \
-		$(SYNTH_DIR)/reports/asap7/$(SYNTH_DESIGN)/base/synth_stat.txt; \
+	sed -n '/design hierarchy/,$$p' $(SYNTH_REPORTS)/synth_stat.txt | grep -E 'cells$$|Chip area|sequential' \
+		|| grep -E '^ +[0-9]+ +[0-9.]+ cells$$|Chip area|sequential' $(SYNTH_REPORTS)/synth_stat.txt; \
 	grep -v '^Warning 1212' $(SYNTH_DIR)/timing.log; exit $$status

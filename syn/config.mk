@@ -4,15 +4,13 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= ila_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-# sources, the TCAM macro as a black box
+# sources, the TCAM macro replaced by the cell of its timing abstract
 RTL_FILE_LIST ?= $(PROJECT_DIR)/rtl/ila.f
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter %.sv,$(shell cat $(RTL_FILE_LIST)))) \
-	$(PROJECT_DIR)/dv/models/ila_tcam_macro.sv
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter %.sv,$(shell cat $(RTL_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
 export VERILOG_DEFINES ?=
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_BLACKBOXES = ila_tcam_macro
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
@@ -20,9 +18,9 @@ export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 # design, so the limit is raised to its size. Every larger RAM goes through ila_sram_sp.
 export SYNTH_MEMORY_MAX_BITS = 5760
 
-# RAM macros
+# RAM macros and the TCAM timing abstract, which has no layout view
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PROJECT_DIR)/syn/ila_tcam_macro.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow corner for synthesis, both corners for sign-off
