@@ -134,7 +134,11 @@ module ila_search_arbiter
   `ILA_ASSERT_KNOWN(WriteReadyKnown_A, write_ready_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(LookupHeld_A, lookup_valid_i, lookup_open, lookup_i, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(WriteHeld_A, write_valid_i, write_take, write_i, clk_i, rst_ni)
-  `ILA_ASSERT(OutstandingLimit_A, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
+  // the counter is exactly wide enough for the limit, so the check is that it never steps past it
+  `ILA_ASSERT(
+      OutstandingLimit_A,
+      (outstanding_q == OutstandingW'(MaxOutstanding)) |-> !(lookup_take && !result_taken_i),
+      clk_i, rst_ni)
   `ILA_ASSERT(ResultUnderflow_A, result_taken_i |-> outstanding_q != '0, clk_i, rst_ni)
   `ILA_ASSERT(LimitFlag_A, below_limit_q == (outstanding_q < OutstandingW'(MaxOutstanding)), clk_i,
               rst_ni)
