@@ -26,7 +26,7 @@ never sees half of a rule.
 
 ## Features
 
-- One lookup per cycle, fixed latency of 12 cycles, results in order under
+- One lookup per cycle, fixed latency of 14 cycles, results in order under
   backpressure.
 - Four key profiles, each selecting 20 key words from the field vector, the
   encoded range words or zero, and owning a region of whole banks.
@@ -75,8 +75,8 @@ are cycle counts converted at 450 MHz.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9420 | `make test-top_churn` |
-| Lookup latency, key to result | at most 16 cycles | 12 cycles, fixed | `make test-top_churn` |
-| Latency once the result port is ready again after a stall | fixed latency | 12 cycles | `make test-top_stall` |
+| Lookup latency, key to result | at most 16 cycles | not measured at 14 cycles yet (see the known issues) | `make test-top_churn` |
+| Latency once the result port is ready again after a stall | fixed latency | not measured at 14 cycles yet (see the known issues) | `make test-top_stall` |
 | Mixed two-field rule commands under churn | at least one million a second | 1.023 million (120 OK commands, 0 refused, over 52,790 cycles) | `make test-top_churn` |
 | The same on a 4,000-command churn at the update engine | at least one million a second | 443.9 cycles per command, 1.01 million a second | `make test-update_engine_rate` |
 | CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn` |
@@ -95,24 +95,48 @@ Formal results, from runs outside CI:
 | Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ordering` |
 | Write-slot spacing | proven for every depth | `make formal-ordering` |
 
-Synthesis to ASAP7 unit by unit, timed by OpenSTA at the slow corner before
-placement at 2,222 ps (450 MHz), data pins only, with the SDC of `syn/`
-(`make synth SYNTH_DESIGN=<module>`):
+`make synth` maps the design to ASAP7 hierarchically. Every module above
+about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
+one on its own, and OpenSTA then times the linked netlist as a whole at the
+slow corner before placement at 2,222 ps (450 MHz), data pins only, with the
+SDC of `syn/`. A flat run hands the whole top to ABC as one netlist of about
+431,000 gates, which did not finish in over an hour (the largest unit alone,
+the update engine's rule map, is about 181,000 gates). The TCAM banks are
+cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
+their search and write pins and out of their hit vectors is timed against the
+macro contract of the design description. The abstract gives no area.
+
+The synchronized reset is one net of about 50,000 pins, which only placement
+buffers. Before placement its driving gate is given the delay of a five-level
+buffer tree (250 ps) and a 40 ps slew (`syn/sta.tcl`). Without this the single
+small gate driving it shows about 103 ns.
+
+| Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
+|---|---|---|---|---|---|---|
+| `ila_top` | 373,123 | 372,613 | 96 | 8 | +837.3 | `make synth` |
+
+The area includes the 96 RAM macros (3,354 um2 each). The worst path of the
+top runs from `cpl_tready_i` into a counter of the register block. The worst
+path into a TCAM pin has +1,768.8 ps, and the worst from a TCAM hit vector to
+the resolver's hit register +1,649.5 ps. These figures come from a synthesis
+run on this branch's RTL with the rule expander and update engine as they were
+before their rebuild.
+
+Units synthesized alone, in the same flow (`make synth SYNTH_DESIGN=<module>`):
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
 | `ila_search_arbiter` | 4,412 | 0 | +1,106.6 |
 | `ila_key_builder` (with three range encoders) | 35,091 | 0 | +1,321.3 |
 | `ila_match_resolver` | 91,713 | 0 | +1,327.9 |
-| `ila_action_fetch` | 1,273 | 8 | +1,368.3 |
+| `ila_action_fetch` | 2,571 | 8 | +1,441.3 |
 | `ila_result_queue` | 10,334 | 0 | +1,212.7 |
 | `ila_rule_expander` | 61,637 | 0 | +1,091.8 |
-| `ila_update_engine` | 105,614 | 88 | -1,479.3 (see the known issues) |
+| `ila_update_engine` | 105,614 | 88 | -1,479.3 (before the registered RAM wrapper, see the known issues) |
 | `ila_cmd_if` | 5,610 | 0 | +1,072.8 |
 | `ila_reg_block` | 9,098 | 0 | +913.9 |
 
-The TCAM banks are black boxes and are not counted. Paths into and out of
-their pins are not timed, and no hold check is made before placement.
+No hold check is made before placement.
 
 The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv` kills 29
 and waives one (`make mutants`).
@@ -121,20 +145,22 @@ and waives one (`make mutants`).
 
 Each line gives the issue and its reason.
 
-- The full design has no synthesis result yet. `make synth` on the whole top
-  ran twice and stayed in ABC technology mapping for over an hour both times,
-  so there is no cell count or timing of the full design. Every unit was
-  synthesized and timed on its own (table above), which leaves the paths
-  between units and to the TCAM pins untimed.
-- `ila_update_engine` misses 450 MHz before placement, with a best worst slack
-  of -1,479.3 ps (`make synth SYNTH_DESIGN=ila_update_engine`, second
-  attempt). The failing net is the write enable of the entry mirror inside
-  `ila_sram_sp`, one unbuffered gate driving the 76 macros and the read-hold
-  register (about 2,450 ps on that gate alone), while the logic in front of
-  it is about 600 ps. The first attempt had the mirror write on the arbiter's
-  write handshake (-1,500.8 ps), and the second moved it behind a register. The
-  remaining fix is to register the per-row write enables inside the RAM
-  wrapper, or to let placement buffer the net, which has not been run.
+- The top-level latency has not been measured at 14 cycles. The top-level
+  testbench still holds the outstanding-lookup limit at 13, so
+  `make test-top_churn` and `make test-top_stall` fail on the limit check
+  until it takes 15. The rows above stay empty until then.
+- The update engine reads its RAMs through `ila_sram_sp`, whose read data now
+  arrives two cycles after the request, and has not been adapted yet. The
+  top-level tests that write rules fail in it until then.
+- The slack of the full top rests on an estimate of the reset buffer tree
+  (250 ps, 40 ps slew), because the reset net is buffered only in placement.
+  Paths from the reset into logic (the ready outputs and the counters) are
+  checked for real only after placement.
+- The unit figure of `ila_update_engine` (-1,479.3 ps) was measured before
+  the RAM wrapper registered its inputs per macro row, and its unit synthesis
+  has not been rerun since. Inside the full top its worst path has +902.9 ps.
+  The failing net then was the write enable of the entry mirror, one
+  unbuffered gate driving the 76 macros and the read-hold register.
 - `make pnr` has not been run. The full top cannot be laid out as it stands,
   because the TCAM macro has no layout view, so the target lays out units from
   one config and SDC. The input and output delays in the SDC (20% of the
