@@ -102,6 +102,12 @@ if {[llength $tcams] > 0} {
   report_checks -path_delay min -to $tcam_inputs -format full -digits 1
 }
 
+set reset_nets [get_nets -quiet rst_n]
+if {$reset_nets ne ""} {
+  puts "\nworst path through the synchronized reset into a data pin"
+  report_checks -path_delay max -through $reset_nets -to $endpoints -format full -digits 1
+}
+
 puts "\nworst path overall"
 report_checks -path_delay max -to $endpoints -format full_clock_expanded -digits 1
 report_worst_slack -max -digits 1

@@ -109,7 +109,9 @@ macro contract of the design description. The abstract gives no area.
 The synchronized reset is one net of about 50,000 pins, which only placement
 buffers. Before placement its driving gate is given the delay of a five-level
 buffer tree (250 ps) and a 40 ps slew (`syn/sta.tcl`). Without this the single
-small gate driving it shows about 103 ns.
+small gate driving it shows about 103 ns. The worst path through the reset
+into a data pin then has +955.3 ps, so the tree can be about 900 ps slower
+than estimated before that path fails.
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|---|
