@@ -100,8 +100,9 @@ about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
 one on its own, and OpenSTA then times the linked netlist as a whole at the
 slow corner before placement at 2,222 ps (450 MHz), data pins only, with the
 SDC of `syn/`. A flat run hands the whole top to ABC as one netlist of about
-431,000 gates, which did not finish in over an hour (the largest unit alone,
-the update engine's rule map, is about 181,000 gates). The TCAM banks are
+431,000 gates, and ABC had not finished it after an hour. Mapped module by
+module, ABC takes about 19 minutes in all, most of it on the largest module,
+the update engine's rule map (about 181,000 gates). The TCAM banks are
 cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
 their search and write pins and out of their hit vectors is timed against the
 macro contract of the design description. The abstract gives no area.
@@ -130,7 +131,7 @@ Units synthesized alone, in the same flow (`make synth SYNTH_DESIGN=<module>`):
 |---|---|---|---|
 | `ila_search_arbiter` | 4,412 | 0 | +1,106.6 |
 | `ila_key_builder` (with three range encoders) | 35,091 | 0 | +1,321.3 |
-| `ila_match_resolver` | 91,713 | 0 | +1,327.9 |
+| `ila_match_resolver` | 100,127 | 0 | +1,536.7 |
 | `ila_action_fetch` | 2,571 | 8 | +1,441.3 |
 | `ila_result_queue` | 10,334 | 0 | +1,212.7 |
 | `ila_rule_expander` | 61,637 | 0 | +1,091.8 |
