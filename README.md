@@ -121,11 +121,12 @@ than estimated before that path fails.
 The area includes the 96 RAM macros (3,354 um2 each). The worst path of the
 top runs from `cpl_tready_i` into a counter of the register block. The worst
 path into a TCAM pin has +1,768.8 ps, and the worst from a TCAM hit vector to
-the resolver's hit register +1,649.5 ps. These figures come from a synthesis
-run on this branch's RTL with the rule expander and update engine as they were
-before their rebuild.
+the resolver's hit register +1,649.5 ps. The update engine in this netlist
+still expects a one-cycle RAM read (see the known issues).
 
-Units synthesized alone, in the same flow (`make synth SYNTH_DESIGN=<module>`):
+Units synthesized alone (`make synth SYNTH_DESIGN=<module>`). The rows of the
+action fetch and the match resolver come from the hierarchical flow, the
+others from the earlier flat flow:
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
@@ -139,7 +140,8 @@ Units synthesized alone, in the same flow (`make synth SYNTH_DESIGN=<module>`):
 | `ila_cmd_if` | 5,610 | 0 | +1,072.8 |
 | `ila_reg_block` | 9,098 | 0 | +913.9 |
 
-No hold check is made before placement.
+Before placement, hold is checked only at the TCAM inputs, with an ideal
+clock (+82.5 ps).
 
 The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv` kills 29
 and waives one (`make mutants`).
