@@ -16,11 +16,14 @@ module ila_update_engine_links
     input logic               delete_i,
     input logic  [RULE_W-1:0] rule_i,
     input link_t              rule_next_i,
-    input link_t              rule_prev_i
+    input link_t              rule_prev_i,
+
+    output logic busy_o
 );
 
   logic insert_q;
   logic delete_read_q;
+  logic delete_data_q;
   logic delete_write_q;
   link_t del_next_q;
   link_t del_prev_q;
@@ -35,7 +38,7 @@ module ila_update_engine_links
   link_t prev_wdata;
 
   // An insert writes the new rule in its first cycle and its neighbours in the second. A delete
-  // reads the rule's links, then joins its neighbours two cycles later.
+  // reads the rule's links, then joins its neighbours once the read data is back.
   always_comb begin
     next_req = read_i;
     next_we = 1'b0;
@@ -91,14 +94,16 @@ module ila_update_engine_links
     if (!rst_ni) begin
       insert_q <= 1'b0;
       delete_read_q <= 1'b0;
+      delete_data_q <= 1'b0;
       delete_write_q <= 1'b0;
       del_next_q <= '0;
       del_prev_q <= '0;
     end else begin
       insert_q <= insert_i;
       delete_read_q <= delete_i;
-      delete_write_q <= delete_read_q;
-      if (delete_read_q) begin
+      delete_data_q <= delete_read_q;
+      delete_write_q <= delete_data_q;
+      if (delete_data_q) begin
         del_next_q <= next_o;
         del_prev_q <= prev_o;
       end
@@ -131,13 +136,16 @@ module ila_update_engine_links
       .rdata_o(prev_o)
   );
 
+  assign busy_o = insert_q || delete_read_q || delete_data_q || delete_write_q;
+
   `ILA_ASSERT_KNOWN(a_read_known, read_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_insert_known, insert_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_delete_known, delete_i, clk_i, rst_ni)
   `ILA_ASSERT(a_one_access, $onehot0({read_i, insert_i, insert_q, delete_i, delete_read_q,
-                                      delete_write_q}), clk_i, rst_ni)
+                                      delete_data_q, delete_write_q}), clk_i, rst_ni)
   `ILA_ASSERT(a_insert_held, insert_q |-> $stable(rule_i) && $stable(rule_next_i) && $stable
                              (rule_prev_i), clk_i, rst_ni)
-  `ILA_ASSERT(a_delete_held, delete_read_q || delete_write_q |-> $stable(rule_i), clk_i, rst_ni)
+  `ILA_ASSERT(a_delete_held, delete_read_q || delete_data_q || delete_write_q |-> $stable(rule_i),
+              clk_i, rst_ni)
 
 endmodule

@@ -109,6 +109,10 @@ module ila_update_engine_move
       MOVE_READ: begin
         rule_req_o = 1'b1;
         link_req_o = 1'b1;
+        state_d = MOVE_READ_WAIT;
+      end
+
+      MOVE_READ_WAIT: begin
         state_d = MOVE_BASE;
       end
 
@@ -135,6 +139,10 @@ module ila_update_engine_move
       MOVE_COPY_READ: begin
         mirror_req_o = 1'b1;
         mirror_addr_o = copy_src_q[ENTRY_W-1:0];
+        state_d = MOVE_COPY_WAIT_DATA;
+      end
+
+      MOVE_COPY_WAIT_DATA: begin
         state_d = MOVE_COPY_LOAD;
       end
 

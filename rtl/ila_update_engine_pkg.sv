@@ -34,27 +34,67 @@ package ila_update_engine_pkg;
     logic [RULE_W-1:0] rule;
   } link_t;
 
-  typedef enum logic [4:0] {
-    UE_IDLE,
-    UE_REFUSE,
-    UE_FIND_RULE,
-    UE_FIND_PREV,
-    UE_READ_PREV,
-    UE_READ_NEXT,
-    UE_GAP,
-    UE_PLAN,
-    UE_MOVE,
-    UE_LINK,
-    UE_NEW_SETUP,
-    UE_NEW_ENTRY,
-    UE_NEW_MIRROR,
-    UE_NEW_WAIT,
-    UE_NEW_COMMIT,
-    UE_DEL_READ,
-    UE_DEL_SETUP,
-    UE_DEL_SETTLE,
-    UE_DEL_COMMIT
-  } ue_state_e;
+  // what a command leaves in the order queue
+  typedef enum logic [1:0] {
+    ORDER_INSERT,
+    ORDER_DELETE,
+    ORDER_REFUSE
+  } order_kind_e;
+
+  typedef struct packed {
+    order_kind_e  kind;
+    entry_range_t clr;
+    cpl_t         cpl;
+  } order_t;
+
+  // an insert as planned, handed from the plan stage to the write stage
+  typedef struct packed {
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+    logic [SPAN_W-1:0]   count;
+    logic [SPAN_W-1:0]   place;
+    link_t               next;
+    link_t               prev;
+    logic [SPAN_W-1:0]   region_lo;
+    logic [SPAN_W-1:0]   region_end;
+    logic                up;
+    logic [RULE_W-1:0]   up_far_rule;
+    logic [SPAN_W-1:0]   up_target;
+    logic                down;
+    logic [RULE_W-1:0]   down_far_rule;
+    logic [SPAN_W-1:0]   down_target;
+  } insert_plan_t;
+
+  typedef enum logic [3:0] {
+    PS_IDLE,
+    PS_FIND_RULE,
+    PS_FIND_PREV,
+    PS_FULL,
+    PS_REFUSE,
+    PS_READ_PREV,
+    PS_READ_NEXT,
+    PS_READ_WAIT,
+    PS_GAP,
+    PS_PLAN,
+    PS_HANDOFF,
+    PS_DEL_READ,
+    PS_DEL_WAIT,
+    PS_DEL_BOOK,
+    PS_DEL_SETTLE
+  } plan_stage_e;
+
+  typedef enum logic [3:0] {
+    WS_IDLE,
+    WS_START,
+    WS_MOVE,
+    WS_LINK,
+    WS_BOOK,
+    WS_SETTLE,
+    WS_ENTRY,
+    WS_MIRROR,
+    WS_WRITE,
+    WS_COMMIT
+  } write_stage_e;
 
   typedef enum logic [2:0] {
     PLAN_IDLE,
@@ -70,11 +110,13 @@ package ila_update_engine_pkg;
     MOVE_IDLE,
     MOVE_DOWN,
     MOVE_READ,
+    MOVE_READ_WAIT,
     MOVE_BASE,
     MOVE_SHIFT,
     MOVE_SPAN,
     MOVE_SETUP,
     MOVE_COPY_READ,
+    MOVE_COPY_WAIT_DATA,
     MOVE_COPY_LOAD,
     MOVE_COPY_MIRROR,
     MOVE_COPY_WAIT,

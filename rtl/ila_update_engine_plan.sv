@@ -73,6 +73,7 @@ module ila_update_engine_plan
   logic [RULE_W-1:0] link_rule_q;
   logic more_q;
   logic read_valid_q;
+  logic data_valid_q;
   logic link_valid_q;
   logic block_valid_q;
   logic stopping_q;
@@ -126,11 +127,12 @@ module ila_update_engine_plan
   assign gap_fits = (gap_end_q - gap_lo_q) >= count_q;
 
   // The next block is read before the current one is costed, so a walk can read one block past
-  // the end of its chain. Trackers that have stopped ignore it.
+  // the end of its chain. Trackers that have stopped ignore it. Read data returns two cycles
+  // after the request.
   assign walk_on = (state_q == PLAN_WALK) && link_valid_q && !stopping_q && more_q
                    && (|active_q) && !early_q;
-  assign walk_end = (state_q == PLAN_WALK) && stopping_q && !read_valid_q && !link_valid_q
-                    && !block_valid_q;
+  assign walk_end = (state_q == PLAN_WALK) && stopping_q && !read_valid_q && !data_valid_q
+                    && !link_valid_q && !block_valid_q;
 
   // the first pass of an upper chain that overruns the region end shows the free entries above
   assign overflow = reach_q[0] - reach_of(region_end_q);
@@ -341,6 +343,7 @@ module ila_update_engine_plan
       link_rule_q <= '0;
       more_q <= 1'b0;
       read_valid_q <= 1'b0;
+      data_valid_q <= 1'b0;
       link_valid_q <= 1'b0;
       block_valid_q <= 1'b0;
       stopping_q <= 1'b0;
@@ -359,8 +362,9 @@ module ila_update_engine_plan
       far_rule_q <= '0;
     end else begin
       read_valid_q <= step;
-      link_valid_q <= read_valid_q;
-      block_valid_q <= read_valid_q;
+      data_valid_q <= read_valid_q;
+      link_valid_q <= data_valid_q;
+      block_valid_q <= data_valid_q;
       moved_q <= '0;
 
       // the lower walk stops once the downward split can no longer be cheaper
@@ -371,7 +375,7 @@ module ila_update_engine_plan
         block_rule_q <= step_rule;
         stopping_q <= 1'b0;
       end
-      if (read_valid_q) begin
+      if (data_valid_q) begin
         link_rule_q <= walk_up_q ? next_link_i.rule : prev_link_i.rule;
         more_q <= walk_up_q ? next_link_i.found : prev_link_i.found;
       end
@@ -409,7 +413,7 @@ module ila_update_engine_plan
         stopped_early_q <= 1'b0;
       end
 
-      if (read_valid_q) begin
+      if (data_valid_q) begin
         block_base_q  <= SPAN_W'(read_data_i.base);
         block_count_q <= read_data_i.count;
         block_end_q   <= SPAN_W'(read_data_i.base) + read_data_i.count;
@@ -454,7 +458,7 @@ module ila_update_engine_plan
   `ILA_ASSERT(a_start_when_idle, start_i |-> state_q == PLAN_IDLE, clk_i, rst_ni)
   `ILA_ASSERT(a_count_positive, start_i |-> count_i != '0, clk_i, rst_ni)
   `ILA_ASSERT(a_gap_ordered, start_i |-> gap_lo_i <= gap_end_i, clk_i, rst_ni)
-  `ILA_ASSERT(a_step_spaced, step |-> !read_valid_q, clk_i, rst_ni)
+  `ILA_ASSERT(a_step_spaced, step |-> !read_valid_q && !data_valid_q, clk_i, rst_ni)
   `ILA_ASSERT(a_link_known, link_valid_q |-> !$isunknown(more_q), clk_i, rst_ni)
   `ILA_ASSERT(a_pass_fits, state_q == PLAN_UP_END && second_pass_q |-> !retry, clk_i, rst_ni)
   // the region free count leaves the upward split room below the gap

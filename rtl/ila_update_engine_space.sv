@@ -7,30 +7,34 @@ module ila_update_engine_space
     input logic clk_i,
     input logic rst_ni,
 
+    input logic         update_i,
     input entry_range_t fill_i,
     input entry_range_t free_i,
-    input logic         move_i,
-    input logic         commit_i,
 
     input  logic [BANK_SEL_W-1:0] first_bank_i,
     input  logic [BANK_SEL_W-1:0] last_bank_i,
     output logic [    SPAN_W-1:0] region_free_o,
-    output logic [     ENTRY_W:0] occupied_o
+    output logic                  region_free_valid_o
 );
 
   localparam int unsigned BANK_COUNT_W = BANK_ADDR_W + 1;
   localparam int unsigned PAIR_W = BANK_COUNT_W + 1;
   localparam int unsigned PAIRS = NUM_BANKS / 2;
 
+  // cycles from an update or a new region to a region count that includes it
+  localparam int unsigned SETTLE = 4;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] bank_free_q;
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] fill_part_q;
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_part_q;
-  logic [SPAN_W-1:0] fill_length_q;
-  logic [SPAN_W-1:0] free_length_q;
-  logic [ENTRY_W:0] occupied_q;
+  logic apply_q;
   logic [PAIRS-1:0][PAIR_W-1:0] region_pair_q;
   logic [SPAN_W-1:0] region_free_q;
   logic [SPAN_W-1:0] region_free;
+  logic [BANK_SEL_W-1:0] first_bank_q;
+  logic [BANK_SEL_W-1:0] last_bank_q;
+  logic [SETTLE_W-1:0] settle_q;
 
   function automatic logic [BANK_COUNT_W-1:0] bank_part(input entry_range_t range,
                                                         input logic [BANK_SEL_W-1:0] bank);
@@ -55,20 +59,20 @@ module ila_update_engine_space
     return (bank >= first) && (bank <= last);
   endfunction
 
-  // the ranges settle a cycle before the commit change is offered
+  // bank shares of an update, applied in the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_part_q   <= '0;
-      free_part_q   <= '0;
-      fill_length_q <= '0;
-      free_length_q <= '0;
+      fill_part_q <= '0;
+      free_part_q <= '0;
+      apply_q <= 1'b0;
     end else begin
-      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        fill_part_q[bank] <= bank_part(fill_i, BANK_SEL_W'(bank));
-        free_part_q[bank] <= bank_part(free_i, BANK_SEL_W'(bank));
+      apply_q <= update_i;
+      if (update_i) begin
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          fill_part_q[bank] <= bank_part(fill_i, BANK_SEL_W'(bank));
+          free_part_q[bank] <= bank_part(free_i, BANK_SEL_W'(bank));
+        end
       end
-      fill_length_q <= fill_i.valid ? SPAN_W'(fill_i.hi - fill_i.lo) + 1'b1 : '0;
-      free_length_q <= free_i.valid ? SPAN_W'(free_i.hi - free_i.lo) + 1'b1 : '0;
     end
   end
 
@@ -76,12 +80,10 @@ module ila_update_engine_space
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_free_q <= {NUM_BANKS{BANK_COUNT_W'(BANK_ENTRIES)}};
-      occupied_q  <= '0;
-    end else if (commit_i) begin
+    end else if (apply_q) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         bank_free_q[bank] <= bank_free_q[bank] + free_part_q[bank] - fill_part_q[bank];
       end
-      occupied_q <= occupied_q + fill_length_q - free_length_q;
     end
   end
 
@@ -108,18 +110,35 @@ module ila_update_engine_space
     end
   end
 
-  assign region_free_o = region_free_q;
-  assign occupied_o = occupied_q;
+  // the region count is trusted once no update or region change is still on its way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_bank_q <= '0;
+      last_bank_q <= '0;
+      settle_q <= SETTLE_W'(SETTLE);
+    end else begin
+      first_bank_q <= first_bank_i;
+      last_bank_q  <= last_bank_i;
+      if (update_i || first_bank_i != first_bank_q || last_bank_i != last_bank_q) begin
+        settle_q <= SETTLE_W'(SETTLE);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
 
-  `ILA_ASSERT_KNOWN(a_commit_known, commit_i, clk_i, rst_ni)
-  `ILA_ASSERT(a_ranges_settled, commit_i |-> $stable(fill_i) && $stable(free_i), clk_i, rst_ni)
-  `ILA_ASSERT(a_move_balanced, commit_i && move_i |-> fill_length_q == free_length_q, clk_i, rst_ni)
-  `ILA_ASSERT(a_occupied_bounded, occupied_q <= (ENTRY_W + 1)'(NUM_ENTRIES), clk_i, rst_ni)
+  assign region_free_o = region_free_q;
+  assign region_free_valid_o = (settle_q == '0);
+
+  `ILA_ASSERT_KNOWN(a_update_known, update_i, clk_i, rst_ni)
+  `ILA_ASSERT(a_update_ranges_ordered,
+              update_i |-> (!fill_i.valid || fill_i.lo <= fill_i.hi) && (!free_i.valid || free_i.lo <= free_i.hi),
+              clk_i, rst_ni)
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     `ILA_ASSERT(a_bank_free_bounded, bank_free_q[bank] <= BANK_COUNT_W'(BANK_ENTRIES), clk_i,
                 rst_ni)
     `ILA_ASSERT(a_no_overfill,
-                commit_i |-> bank_free_q[bank] + free_part_q[bank] >= fill_part_q[bank], clk_i,
+                apply_q |-> bank_free_q[bank] + free_part_q[bank] >= fill_part_q[bank], clk_i,
                 rst_ni)
   end
 

@@ -16,6 +16,7 @@ module tb_update_engine;
     int           writes;
     bit           last;
     int           serial;
+    int           command;
   } exp_commit_t;
 
   typedef struct {
@@ -27,7 +28,6 @@ module tb_update_engine;
   typedef struct {
     int serial;
     int count;
-    bit refused;
   } rule_feed_t;
 
   // how the reference placed an insert
@@ -51,7 +51,7 @@ module tb_update_engine;
   logic entry_ready;
   tern_t entry = '0;
   logic entry_last = 1'b0;
-  logic entry_discard;
+  logic hdr_accept;
   logic write_valid;
   logic write_ready = 1'b0;
   entry_write_t write_data;
@@ -71,12 +71,12 @@ module tb_update_engine;
       .rst_ni         (rst_ni),
       .hdr_valid_i    (hdr_valid),
       .hdr_ready_o    (hdr_ready),
+      .hdr_accept_o   (hdr_accept),
       .hdr_i          (hdr),
       .entry_valid_i  (entry_valid),
       .entry_ready_o  (entry_ready),
       .entry_i        (entry),
       .entry_last_i   (entry_last),
-      .entry_discard_o(entry_discard),
       .write_valid_o  (write_valid),
       .write_ready_i  (write_ready),
       .write_o        (write_data),
@@ -129,6 +129,8 @@ module tb_update_engine;
   int next_serial = 1;
 
   exp_commit_t exp_commits[$];
+  int exp_cpl_command[$];
+  bit exp_cpl_commits[$];
   exp_write_t exp_writes[$];
   cpl_t exp_cpls[$];
   rule_feed_t feed[$];
@@ -266,6 +268,7 @@ module tb_update_engine;
     change.writes = writes;
     change.last = 1'b0;
     change.serial = ref_serial[rule];
+    change.command = command_number;
     exp_commits.push_back(change);
     ref_base[rule] = new_base;
     moves += writes;
@@ -315,13 +318,11 @@ module tb_update_engine;
     exp_commit_t change;
     if (ref_present[rule]) begin
       exp_cpls.push_back(make_cpl(command, ST_EXISTS, count, 1'b1, 0));
-      feed.push_back('{serial, count, 1'b1});
       exists_count++;
       return;
     end
     if (count > region_free(command.first_bank, command.last_bank, lo, hi)) begin
       exp_cpls.push_back(make_cpl(command, ST_FULL, count, 1'b1, 0));
-      feed.push_back('{serial, count, 1'b1});
       full_count++;
       return;
     end
@@ -405,6 +406,7 @@ module tb_update_engine;
     change.writes = count;
     change.last = 1'b1;
     change.serial = serial;
+    change.command = command_number;
     exp_commits.push_back(change);
     ref_present[rule] = 1'b1;
     ref_base[rule] = place;
@@ -415,7 +417,7 @@ module tb_update_engine;
     serial_rule[serial] = rule;
     serial_count[serial] = count;
     exp_cpls.push_back(make_cpl(command, ST_OK, count, 1'b1, moves));
-    feed.push_back('{serial, count, 1'b0});
+    feed.push_back('{serial, count});
     stat_inserts++;
     stat_moves += moves;
     stat_new += count;
@@ -437,11 +439,28 @@ module tb_update_engine;
     change.writes = 0;
     change.last = 1'b1;
     change.serial = ref_serial[rule];
+    change.command = command_number;
     exp_commits.push_back(change);
     ref_present[rule] = 1'b0;
     exp_cpls.push_back(make_cpl(command, ST_OK, ref_count[rule], 1'b0, 0));
     stat_deletes++;
   endfunction
+
+  // Expected results from the Python model, by command number, for the cases that carry them.
+  typedef struct {
+    status_e status;
+    int      entries;
+    int      moves;
+    int      base;
+  } model_result_t;
+
+  int command_number = 0;
+  int committed_command = -1;
+  int committed_base[int];
+  model_result_t model_results[int];
+  bit tight = 1'b0;
+  bit accept_seen;
+  int model_checks = 0;
 
   // command issue, the reference runs as the header is taken
   task automatic issue(input opcode_e opcode, input logic [3:0] raw_opcode, input status_e status,
@@ -449,6 +468,7 @@ module tb_update_engine;
                        input int entries);
     rule_hdr_t command;
     int serial = 0;
+    int transfers;
     command = '0;
     command.opcode = opcode;
     command.raw_opcode = raw_opcode;
@@ -467,14 +487,19 @@ module tb_update_engine;
     end
     // drive and sample at the falling edge, the transfer happens at the next rising edge
     @(negedge clk_i);
-    if (!perf_mode) begin
+    if (!perf_mode && !tight) begin
       repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    end
+    // the expander counts an insert only into a free buffer bank
+    if (opcode == OP_INSERT && status == ST_OK) begin
+      while (feed.size() >= 2) @(negedge clk_i);
     end
     hdr = command;
     hdr_valid = 1'b1;
-    while (!hdr_ready) @(negedge clk_i);
-    @(posedge clk_i);
-    hdr_valid <= 1'b0;
+    transfers = hdr_transfers;
+    do @(negedge clk_i); while (hdr_transfers == transfers);
+    hdr_valid = 1'b0;
+    accept_seen = hdr_accept_taken;
     if (trace)
       $display(
           "%0d header opcode %0d status %0d rule %0d entries %0d",
@@ -493,12 +518,25 @@ module tb_update_engine;
         first_bank,
         last_bank
     );
-    if (status != ST_OK) begin
-      exp_cpls.push_back(make_cpl(command, status, entries, 1'b1, 0));
-    end else if (opcode == OP_INSERT) begin
-      model_insert(command, serial);
-    end else begin
-      model_delete(command);
+    begin
+      int commits_before;
+      int feed_before;
+      commits_before = exp_commits.size();
+      feed_before = feed.size();
+      if (status != ST_OK) begin
+        exp_cpls.push_back(make_cpl(command, status, entries, 1'b1, 0));
+      end else if (opcode == OP_INSERT) begin
+        model_insert(command, serial);
+        if (accept_seen != (feed.size() != feed_before)) begin
+          fail($sformatf("hdr_accept_o %0d for an insert the reference %s", accept_seen,
+                         accept_seen ? "refuses" : "takes"));
+        end
+      end else begin
+        model_delete(command);
+      end
+      exp_cpl_command.push_back(command_number);
+      exp_cpl_commits.push_back(exp_commits.size() != commits_before);
+      command_number++;
     end
   endtask
 
@@ -512,11 +550,14 @@ module tb_update_engine;
     issue(OP_DELETE, 4'd2, ST_OK, profile, first_bank, last_bank, rule, 0);
   endtask
 
+  // the structures are compared with the reference once every command has completed
   task automatic drain();
     while (exp_cpls.size() != 0 || exp_commits.size() != 0 || feed.size() != 0) begin
       @(posedge clk_i);
     end
-    repeat (2) @(posedge clk_i);
+    repeat (4) @(posedge clk_i);
+    @(negedge clk_i);
+    check_tables();
   endtask
 
   // expander, entries of accepted inserts in order
@@ -524,17 +565,11 @@ module tb_update_engine;
   always @(posedge clk_i) begin
     if (entry_valid && entry_ready) begin
       if (feed.size() == 0) fail("entry taken with no rule pending");
-      if (feed[0].refused) fail("entry of a refused insert taken");
       feed_part++;
       if (feed_part == feed[0].count) begin
         void'(feed.pop_front());
         feed_part = 0;
       end
-    end
-    if (entry_discard) begin
-      if (feed.size() == 0 || !feed[0].refused) fail("entry_discard_o without a refused insert");
-      void'(feed.pop_front());
-      feed_part = 0;
     end
     if (feed.size() != 0 && (entry_valid && !entry_ready || perf_mode || $urandom_range(
             0, 3
@@ -544,6 +579,16 @@ module tb_update_engine;
       entry_last <= (feed_part == feed[0].count - 1);
     end else begin
       entry_valid <= 1'b0;
+    end
+  end
+
+  // header transfers, seen with the values before the clock edge
+  int hdr_transfers = 0;
+  bit hdr_accept_taken;
+  always @(posedge clk_i) begin
+    if (rst_ni && hdr_valid && hdr_ready) begin
+      hdr_accept_taken = hdr_accept;
+      hdr_transfers++;
     end
   end
 
@@ -577,7 +622,6 @@ module tb_update_engine;
     end
   end
 
-  bit check_pending = 1'b0;
 
   always @(posedge clk_i) begin
     if (rst_ni && commit_valid && commit_ready) begin
@@ -654,7 +698,11 @@ module tb_update_engine;
       if (change.last && change.set.valid) serial_committed[change.serial] = 1'b1;
       if (change.last && !change.set.valid) serial_committed.delete(change.serial);
       check_atomic();
-      if (change.last) check_pending = 1'b1;
+      if (change.last) begin
+        if (change.command <= committed_command) fail("commit changes out of command order");
+        committed_command = change.command;
+        if (change.set.valid) committed_base[change.command] = int'(commit_data.set.lo);
+      end
     end
   end
 
@@ -711,26 +759,40 @@ module tb_update_engine;
   always @(posedge clk_i) begin
     if (rst_ni && cpl_valid && cpl_ready) begin
       cpl_t want;
+      int command;
+      bit has_commit;
       if (trace) $display("%0d cpl %032h", cycle, cpl_data);
       if (exp_cpls.size() == 0) fail("completion not expected");
       want = exp_cpls.pop_front();
+      command = exp_cpl_command.pop_front();
+      has_commit = exp_cpl_commits.pop_front();
       if (cpl_data != want) begin
         fail($sformatf("completion %032h, expected %032h", cpl_data, want));
       end
-      if (exp_commits.size() != 0 && exp_cpls.size() == 0)
-        fail("completion before its commit change");
+      if (has_commit && committed_command < command) fail("completion before its commit change");
+      if (model_results.exists(command)) begin
+        model_result_t result;
+        result = model_results[command];
+        if (cpl_data.status != result.status || int'(cpl_data.entries) != result.entries
+            || int'(cpl_data.moves) != result.moves) begin
+          fail($sformatf("command %0d completed with status %0d, %0d entries, %0d moves, the model gives %0d, %0d, %0d",
+                         command, cpl_data.status, cpl_data.entries, cpl_data.moves,
+                         result.status, result.entries, result.moves));
+        end
+        if (result.status == ST_OK && cpl_data.opcode == 4'(OP_INSERT)
+            && committed_base[command] != result.base) begin
+          fail($sformatf("command %0d placed at %0d, the model places it at %0d", command,
+                         committed_base[command], result.base));
+        end
+        model_results.delete(command);
+        model_checks++;
+      end
+      committed_base.delete(command);
       commands_done++;
       last_progress = cycle;
     end
   end
 
-  // structures against the reference once a command has committed
-  always @(negedge clk_i) begin
-    if (check_pending) begin
-      check_pending = 1'b0;
-      check_tables();
-    end
-  end
 
   function automatic void check_tables();
     int used = 0;
@@ -751,7 +813,7 @@ module tb_update_engine;
         logic [RULE_W-1:0] owner = RULE_W'(serial_rule[cell_serial[index]]);
         used++;
         bank_free[index/BANK_ENTRIES]--;
-        if (u_dut.u_mirror.words_q[index] != {owner, gen_action(
+        if (u_dut.u_write_stage.u_mirror.words_q[index] != {owner, gen_action(
                 cell_serial[index]
             ), gen_pattern(
                 cell_serial[index], cell_part[index]
@@ -991,6 +1053,7 @@ module tb_update_engine;
       end else begin
         delete_rule(0, 1, 1, pick_present(1024, 2047));
       end
+      if (step % 100 == 99) drain();
     end
     drain();
     reset_in_chain();
@@ -1005,13 +1068,13 @@ module tb_update_engine;
     while (1024 - used_in(1) < 200) delete_rule(0, 1, 1, pick_present(1024, 2047));
     drain();
     insert(0, 1, 1, pick_absent(1024, 2047), 1024 - used_in(1) - 2);
-    while (wait_cycles < 20000 && !(u_dut.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) begin
+    while (wait_cycles < 20000 && !(u_dut.u_write_stage.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) begin
       @(negedge clk_i);
       wait_cycles++;
     end
-    if (!(u_dut.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) fail("no chain to reset in");
+    if (!(u_dut.u_write_stage.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) fail("no chain to reset in");
     repeat ($urandom_range(0, 40)) @(negedge clk_i);
-    reset_state = u_dut.u_move.state_q.name();
+    reset_state = u_dut.u_write_stage.u_move.state_q.name();
     rst_ni = 1'b0;
     hdr_valid = 1'b0;
     entry_valid <= 1'b0;
@@ -1027,7 +1090,10 @@ module tb_update_engine;
     feed_part = 0;
     seen_writes.delete();
     serial_committed.delete();
-    check_pending = 1'b0;
+    exp_cpl_command.delete();
+    exp_cpl_commits.delete();
+    committed_base.delete();
+    model_results.delete();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
@@ -1083,6 +1149,9 @@ module tb_update_engine;
              real'(stat_new - start_new) / real'(stat_inserts - start_inserts),
              real'(stat_moves - start_moves) / real'(stat_inserts - start_inserts),
              cycles_per_command);
+    $display("churn: %.1f cycles per entry write, the write-slot spacing is %0d",
+             real'(longint'(cycle) - start_cycle) / real'(write_count - start_writes),
+             WRITE_SPACING);
     $display(
         "churn: %.2f million commands a second at 450 MHz, target at most %0d cycles per command",
         450.0 / cycles_per_command, CYCLE_TARGET);
@@ -1096,7 +1165,10 @@ module tb_update_engine;
     int file;
     int value;
     string path;
-    process::self().srandom(FUNC_SEED);
+    int seed;
+    seed = FUNC_SEED;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       cell_serial[index]  = FREE;
       shadow_valid[index] = 1'b0;
@@ -1114,6 +1186,12 @@ module tb_update_engine;
     repeat (3) @(posedge clk_i);
     rst_ni <= 1'b1;
     repeat (2) @(posedge clk_i);
+
+    if ($test$plusargs("rate_only")) begin
+      table_churn();
+      $display("PASS update_engine_rate seed %0d", seed);
+      $finish;
+    end
 
     directed_basic();
     $display("directed placement and refusals done, %0d commands", commands_done);

@@ -2,11 +2,15 @@ TESTS += update_engine update_engine_rate
 
 UPDATE_ENGINE_SRC := rtl/ila_pkg.sv rtl/ila_update_engine_pkg.sv rtl/ila_fifo.sv rtl/ila_sram_sp.sv \
 	rtl/ila_update_engine_map.sv rtl/ila_update_engine_links.sv rtl/ila_update_engine_plan.sv \
-	rtl/ila_update_engine_move.sv \
-	rtl/ila_update_engine_space.sv rtl/ila_update_engine.sv dv/unit/update_engine/tb_update_engine.sv
+	rtl/ila_update_engine_move.sv rtl/ila_update_engine_space.sv rtl/ila_update_engine_order.sv \
+	rtl/ila_update_engine_plan_stage.sv rtl/ila_update_engine_write_stage.sv rtl/ila_update_engine.sv \
+	dv/unit/update_engine/tb_update_engine.sv
 UPDATE_ENGINE_DIR = $(BUILD)/update_engine
 UPDATE_ENGINE_SIM = $(UPDATE_ENGINE_DIR)/sim
 UPDATE_ENGINE_COUNTS = $(UPDATE_ENGINE_DIR)/churn_counts.hex
+
+# churn seeds of the rate test, each seeds both the rule counts and the rule numbers
+UPDATE_ENGINE_RATE_SEEDS := 11 23 37 41 53
 
 .PHONY: build-update_engine test-update_engine test-update_engine_rate
 
@@ -14,12 +18,16 @@ $(UPDATE_ENGINE_SIM): $(UPDATE_ENGINE_SRC) rtl/ila_assert.svh
 	@mkdir -p $(UPDATE_ENGINE_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Irtl --top-module tb_update_engine --Mdir $(UPDATE_ENGINE_DIR) -o sim $(UPDATE_ENGINE_SRC)
 
-$(UPDATE_ENGINE_COUNTS): dv/unit/update_engine/churn_counts.py
+$(UPDATE_ENGINE_DIR)/churn_counts_%.hex: dv/unit/update_engine/churn_counts.py
 	@mkdir -p $(UPDATE_ENGINE_DIR)
-	$(PYTHON) dv/unit/update_engine/churn_counts.py 6000 11 > $@.tmp
+	$(PYTHON) dv/unit/update_engine/churn_counts.py 6000 $* > $@.tmp
 	mv $@.tmp $@
 
-build-update_engine: $(UPDATE_ENGINE_SIM) $(UPDATE_ENGINE_COUNTS)
+$(UPDATE_ENGINE_COUNTS): $(UPDATE_ENGINE_DIR)/churn_counts_11.hex
+	cp $< $@
+
+build-update_engine: $(UPDATE_ENGINE_SIM) $(UPDATE_ENGINE_COUNTS) \
+	$(foreach seed,$(UPDATE_ENGINE_RATE_SEEDS),$(UPDATE_ENGINE_DIR)/churn_counts_$(seed).hex)
 
 # both tests share one build, made before either starts
 $(BUILD)/results/update_engine $(BUILD)/results/update_engine_rate: build-update_engine
@@ -27,6 +35,11 @@ $(BUILD)/results/update_engine $(BUILD)/results/update_engine_rate: build-update
 test-update_engine: build-update_engine
 	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS)
 
-# the command-rate target on a longer churn
+# the command-rate target, a churn of 4,000 commands on each seed; every seed runs and any
+# seed above the target fails the test
 test-update_engine_rate: build-update_engine
-	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS) +churn=4000 +rate_check
+	@status=0; for seed in $(UPDATE_ENGINE_RATE_SEEDS); do \
+	  $(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 \
+	    +counts=$(UPDATE_ENGINE_DIR)/churn_counts_$$seed.hex +seed=$$seed +rate_only +churn=4000 \
+	    +rate_check || status=1; \
+	done; exit $$status
