@@ -24,5 +24,8 @@ rtl/ila_update_engine_links.sv
 rtl/ila_update_engine_plan.sv
 rtl/ila_update_engine_move.sv
 rtl/ila_update_engine_space.sv
+rtl/ila_update_engine_order.sv
+rtl/ila_update_engine_plan_stage.sv
+rtl/ila_update_engine_write_stage.sv
 rtl/ila_update_engine.sv
 rtl/ila_top.sv

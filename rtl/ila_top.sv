@@ -106,7 +106,7 @@ module ila_top
   logic entry_ready;
   tern_t entry;
   logic entry_last;
-  logic entry_discard;
+  logic hdr_accept;
   logic cpl_valid;
   logic cpl_ready;
   cpl_t cpl;
@@ -287,7 +287,7 @@ module ila_top
     .entry_ready_i  (entry_ready),
     .entry_o        (entry),
     .entry_last_o   (entry_last),
-    .entry_discard_i(entry_discard)
+    .hdr_accept_i   (hdr_accept)
   );
 
   ila_update_engine u_update_engine (
@@ -295,12 +295,12 @@ module ila_top
     .rst_ni           (rst_n),
     .hdr_valid_i      (hdr_valid),
     .hdr_ready_o      (hdr_ready),
+    .hdr_accept_o     (hdr_accept),
     .hdr_i            (hdr),
     .entry_valid_i    (entry_valid),
     .entry_ready_o    (entry_ready),
     .entry_i          (entry),
     .entry_last_i     (entry_last),
-    .entry_discard_o  (entry_discard),
     .write_valid_o    (upd_write_valid),
     .write_ready_i    (upd_write_ready),
     .write_o          (upd_write),
