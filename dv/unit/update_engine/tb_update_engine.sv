@@ -455,6 +455,9 @@ module tb_update_engine;
   } model_result_t;
 
   int command_number = 0;
+  bit cpl_hold = 1'b0;
+  longint hdr_cycle[int];
+  longint commit_cycle[int];
   int committed_command = -1;
   int committed_base[int];
   model_result_t model_results[int];
@@ -500,6 +503,7 @@ module tb_update_engine;
     do @(negedge clk_i); while (hdr_transfers == transfers);
     hdr_valid = 1'b0;
     accept_seen = hdr_accept_taken;
+    if (tight) hdr_cycle[command_number] = longint'(cycle);
     if (trace)
       $display(
           "%0d header opcode %0d status %0d rule %0d entries %0d",
@@ -606,7 +610,7 @@ module tb_update_engine;
         0, 4
     ) != 0);
     commit_ready <= perf_mode || ($urandom_range(0, 3) != 0);
-    cpl_ready <= perf_mode || ($urandom_range(0, 2) != 0);
+    cpl_ready <= !cpl_hold && (perf_mode || ($urandom_range(0, 2) != 0));
   end
 
   // writes land in the shadow, never on a committed entry
@@ -701,6 +705,7 @@ module tb_update_engine;
       if (change.last) begin
         if (change.command <= committed_command) fail("commit changes out of command order");
         committed_command = change.command;
+        if (tight) commit_cycle[change.command] = longint'(cycle);
         if (change.set.valid) committed_base[change.command] = int'(commit_data.set.lo);
       end
     end
@@ -1075,6 +1080,14 @@ module tb_update_engine;
     if (!(u_dut.u_write_stage.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) fail("no chain to reset in");
     repeat ($urandom_range(0, 40)) @(negedge clk_i);
     reset_state = u_dut.u_write_stage.u_move.state_q.name();
+    apply_reset();
+    check_tables();
+    resets_done++;
+    $display("reset in state %s of a chain, table empty afterwards", reset_state);
+  endtask
+
+  // an asynchronous reset discards every command in flight and empties the reference
+  task automatic apply_reset();
     rst_ni = 1'b0;
     hdr_valid = 1'b0;
     entry_valid <= 1'b0;
@@ -1097,9 +1110,154 @@ module tb_update_engine;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
+  endtask
+
+  // reset with an insert in its write stage, a command queued behind it and the next insert
+  // planned, then a command in the first cycle after reset
+  task automatic reset_busy();
+    int wait_cycles = 0;
+    while (wait_cycles < 50000
+           && !(u_dut.u_write_stage.state_q inside {WS_MOVE, WS_ENTRY, WS_MIRROR, WS_WRITE}
+                && u_dut.u_plan_stage.insert_open_q && u_dut.u_order.order_count >= 3)) begin
+      @(negedge clk_i);
+      wait_cycles++;
+    end
+    if (wait_cycles >= 50000) fail("both stages and the queue were never busy at once");
+    reset_state = u_dut.u_write_stage.state_q.name();
+    apply_reset();
+    if (occupied != '0 || bank_has_rule != '0 || cpl_valid || write_valid || commit_valid) begin
+      fail("state left over after reset");
+    end
     check_tables();
     resets_done++;
-    $display("reset in state %s of a chain, table empty afterwards", reset_state);
+    $display("reset in write stage state %s with the next insert planned, table empty afterwards",
+             reset_state);
+  endtask
+
+  // command overlap cases, expected values from the Python model
+  typedef struct {
+    bit            insert;
+    int            profile;
+    int            first_bank;
+    int            last_bank;
+    int            rule;
+    int            count;
+    model_result_t result;
+  } case_command_t;
+
+  int last_insert = -1;
+  int overlaps_seen = 0;
+  int overlap_pairs[$];
+
+  task automatic case_issue(input case_command_t command);
+    if (command.insert && command.result.status == ST_OK) last_insert = command_number;
+    model_results[command_number] = command.result;
+    if (command.insert) begin
+      insert(command.profile, command.first_bank, command.last_bank, command.rule, command.count);
+    end else begin
+      delete_rule(command.profile, command.first_bank, command.last_bank, command.rule);
+    end
+  endtask
+
+  // the held commands run alongside until intake stops, then the completion port opens
+  task automatic run_held(input case_command_t held[$]);
+    int stalled = 0;
+    int wait_cycles = 0;
+    bit issued = 1'b0;
+    fork
+      begin
+        foreach (held[item]) case_issue(held[item]);
+        issued = 1'b1;
+      end
+    join_none
+    while (wait_cycles < 50000 && stalled < 500) begin
+      @(negedge clk_i);
+      wait_cycles++;
+      stalled = (hdr_valid && !hdr_ready) ? stalled + 1 : 0;
+    end
+    if (stalled < 500 || issued) fail("intake never stopped with the completion port held");
+    if (!cpl_valid || !u_dut.u_order.cpl_full || !u_dut.u_order.order_full) begin
+      fail("completion and order queues not held full");
+    end
+    $display("intake stopped with %0d commands queued and the completion port held",
+             u_dut.u_order.order_count);
+    cpl_hold = 1'b0;
+    wait fork;
+  endtask
+
+  task automatic overlap_cases(input string path);
+    int file;
+    string line;
+    string word;
+    string name;
+    int insert_flag;
+    int status;
+    bit holding = 1'b0;
+    case_command_t command;
+    case_command_t held[$];
+    file = $fopen(path, "r");
+    if (file == 0) fail("cannot open the overlap case file");
+    tight = 1'b1;
+    while ($fgets(line, file) != 0) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      command = '{default: 0};
+      insert_flag = 0;
+      if (word == "case") begin
+        void'($sscanf(line, "case %s", name));
+        $display("overlap case %s", name);
+      end else if (word == "insert") begin
+        if ($sscanf(line, "insert %d %d %d %d %d %d %d %d %d", command.profile, command.first_bank,
+                    command.last_bank, command.rule, command.count, status,
+                    command.result.entries, command.result.moves, command.result.base) != 9) begin
+          fail({"bad case line: ", line});
+        end
+        command.insert = 1'b1;
+        insert_flag = 1;
+      end else if (word == "delete") begin
+        if ($sscanf(line, "delete %d %d %d %d %d %d", command.profile, command.first_bank,
+                    command.last_bank, command.rule, status, command.result.entries) != 6) begin
+          fail({"bad case line: ", line});
+        end
+        insert_flag = 1;
+      end else if (word == "drain") begin
+        drain();
+      end else if (word == "hold") begin
+        holding = 1'b1;
+        cpl_hold = 1'b1;
+      end else if (word == "release") begin
+        run_held(held);
+        held.delete();
+        holding = 1'b0;
+      end else if (word == "reset") begin
+        reset_busy();
+      end else if (word == "overlap") begin
+        overlap_pairs.push_back(last_insert);
+        overlap_pairs.push_back(command_number);
+      end else begin
+        fail({"bad case line: ", line});
+      end
+      if (insert_flag != 0) begin
+        command.result.status = status_e'(status);
+        if (holding) held.push_back(command);
+        else case_issue(command);
+      end
+    end
+    $fclose(file);
+    tight = 1'b0;
+    // each marked header was taken while the insert before it still had its commit change ahead
+    while (overlap_pairs.size() != 0) begin
+      int earlier = overlap_pairs.pop_front();
+      int later = overlap_pairs.pop_front();
+      if (!hdr_cycle.exists(later) || !commit_cycle.exists(earlier)
+          || hdr_cycle[later] >= commit_cycle[earlier]) begin
+        fail($sformatf("command %0d was not planned during the writes of command %0d", later,
+                       earlier));
+      end
+      overlaps_seen++;
+    end
+    if (model_results.size() != 0) fail("a model result was never compared");
+    $display("overlap cases done, %0d completions compared with the model, %0d overlaps seen",
+             model_checks, overlaps_seen);
   endtask
 
   // the churn of the specification over the whole table
@@ -1193,6 +1351,8 @@ module tb_update_engine;
       $finish;
     end
 
+    if (!$value$plusargs("overlap=%s", path)) fail("no +overlap= file");
+    overlap_cases(path);
     directed_basic();
     $display("directed placement and refusals done, %0d commands", commands_done);
     directed_edges();

@@ -8,6 +8,7 @@ UPDATE_ENGINE_SRC := rtl/ila_pkg.sv rtl/ila_update_engine_pkg.sv rtl/ila_fifo.sv
 UPDATE_ENGINE_DIR = $(BUILD)/update_engine
 UPDATE_ENGINE_SIM = $(UPDATE_ENGINE_DIR)/sim
 UPDATE_ENGINE_COUNTS = $(UPDATE_ENGINE_DIR)/churn_counts.hex
+UPDATE_ENGINE_CASES = $(UPDATE_ENGINE_DIR)/overlap_cases.txt
 
 # churn seeds of the rate test, each seeds both the rule counts and the rule numbers
 UPDATE_ENGINE_RATE_SEEDS := 11 23 37 41 53
@@ -26,14 +27,21 @@ $(UPDATE_ENGINE_DIR)/churn_counts_%.hex: dv/unit/update_engine/churn_counts.py
 $(UPDATE_ENGINE_COUNTS): $(UPDATE_ENGINE_DIR)/churn_counts_11.hex
 	cp $< $@
 
-build-update_engine: $(UPDATE_ENGINE_SIM) $(UPDATE_ENGINE_COUNTS) \
+# overlap cases with the results of the reference model
+$(UPDATE_ENGINE_CASES): dv/unit/update_engine/overlap_cases.py dv/model/ila_model/device.py
+	@mkdir -p $(UPDATE_ENGINE_DIR)
+	$(PYTHON) dv/unit/update_engine/overlap_cases.py > $@.tmp
+	mv $@.tmp $@
+
+build-update_engine: $(UPDATE_ENGINE_SIM) $(UPDATE_ENGINE_COUNTS) $(UPDATE_ENGINE_CASES) \
 	$(foreach seed,$(UPDATE_ENGINE_RATE_SEEDS),$(UPDATE_ENGINE_DIR)/churn_counts_$(seed).hex)
 
 # both tests share one build, made before either starts
 $(BUILD)/results/update_engine $(BUILD)/results/update_engine_rate: build-update_engine
 
 test-update_engine: build-update_engine
-	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS)
+	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS) \
+	  +overlap=$(UPDATE_ENGINE_CASES)
 
 # the command-rate target, a churn of 4,000 commands on each seed; every seed runs and any
 # seed above the target fails the test
