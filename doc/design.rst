@@ -109,10 +109,11 @@ the search for a rule's neighbours is a priority encoder over the summary and
 one word, clamped to the command's region. The rule table (base and count per
 rule), two link tables (the next and previous present rule of every present
 rule) and the entry mirror (pattern, action and rule per entry) are one-port
-SRAMs that are trusted only where the present map marks the rule. The mirror
-exists because the TCAM macros have no read port, so a moved entry is
-rewritten from its copy. Per-bank free counts give the region's free entries
-for the FULL check.
+SRAMs that are trusted only where the present map marks the rule. Their read
+data returns two cycles after the request, and a write is seen by a read
+requested in the next cycle. The mirror exists because the TCAM macros have no
+read port, so a moved entry is rewritten from its copy. Per-bank free counts
+give the region's free entries for the FULL check.
 
 An insert that fits its gap is placed near its own rule number, which keeps
 blocks near their natural positions and the free entries spread over the
@@ -124,6 +125,80 @@ with min(d, m) entry writes and one commit change per block. The rule's
 entries are written through the write slots and committed together. The links
 of the new rule and its neighbours are written at the insert and repaired at a
 delete, so no step searches a RAM.
+
+Stages
+~~~~~~
+
+The engine runs in two stages, so that the write slots do not idle while the
+next command is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - Work
+     - Structures written
+   * - ``ila_update_engine_plan_stage``
+     - Reads a header while it is offered, searches the present map for the
+       rule and its neighbours, reads their blocks, makes the EXISTS,
+       NOT_FOUND and FULL checks, answers the header with ``hdr_accept_o``
+       and costs the chain of an accepted insert (``ila_update_engine_plan``)
+     - For a delete: present map, links and free counts, at once
+   * - ``ila_update_engine_write_stage``
+     - Moves the blocks of the chain (``ila_update_engine_move``), applies
+       the insert's bookkeeping, writes its entries and the mirror, and offers
+       its commit change
+     - Rule table and free counts for each moved block, then the new rule's
+       links, rule table entry, present map bit and free counts
+   * - ``ila_update_engine_order``
+     - Holds every planned command in command order until its completion,
+       offers the commit change of a queued delete, and keeps the occupied
+       count
+     - None
+
+An insert's bookkeeping is final at the end of its move phase, before its own
+entries are written. The plan stage takes the next command only from then on,
+so every search and read that places it sees the layout after the earlier
+insert and its moves. The commit vector in the resolver still changes only
+when a commit change passes, in stream order.
+
+The plan stage hands an accepted insert to the write stage and takes no other
+command that needs the table until that insert's bookkeeping is done. A delete
+and a refusal need no write stage. They are entered in the order queue behind
+the insert being written, and the plan stage goes on to the next command. A
+header refused by its status (FORMAT, PROFILE, RULE, RANGE or BUDGET) needs no
+table state and is queued even while an insert is being planned.
+
+The order queue holds four commands, which is the most that can be in
+progress at once, and the completion FIFO behind it two. The head of the queue
+decides what may enter the stream:
+
+* an insert at the head starts its moves and owns the write and commit
+  streams until its own commit change is taken,
+* a delete at the head offers its commit change, which clears the rule's
+  block,
+* a refusal at the head needs no commit change.
+
+A command leaves the head when its commit change is taken, or at once for a
+refusal, and its completion enters the completion FIFO then. A head that would
+push a completion into a full FIFO waits, so an insert's commit change is not
+offered while the completion FIFO is full. It follows that nothing of a later
+command (a move write, a mirror read for a move, an entry write, a commit
+change or a completion) enters the stream before the commit change of an
+earlier command. Entries freed by a queued delete can be chosen by the next
+insert, because every write to them comes after the delete's commit change.
+
+The write stage owns the rule table and the link tables from the start of an
+insert to the end of its bookkeeping, and the plan stage owns them otherwise.
+The plan stage is waiting for that bookkeeping during this time, so the two
+never meet on a port. The occupied count of ``STATUS`` changes at the commit
+change of an insert or a delete, and the free counts that the FULL check reads
+at the bookkeeping. Reset empties both stages and the order queue.
+
+On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
+on five seeds (``make test-update_engine_rate``), against the minimum of 16
+that the write-slot spacing allows.
 
 Commands and registers
 ----------------------

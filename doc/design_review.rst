@@ -5,7 +5,9 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. Each finding
 below was shown with a concrete failing case, and the plan was fixed before
 the RTL was written. A second reading of the plan later added D1 to D3. The
-last column names the test or run that covers the case.
+command overlap of the update engine, which plans a command while the previous
+insert writes, was reviewed the same way before its RTL was written and added
+O1 to O4. The last column names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -120,3 +122,51 @@ last column names the test or run that covers the case.
      - A profile write takes effect only after every commit change that
        entered before it has reached the match resolver.
      - ``make test-reg_block``, ``make test-top_write_offset``
+   * - O1
+     - The next command is planned while an insert is still moving blocks.
+       Insert 100 moves rule 120 from [300, 310) to [304, 314), and a delete
+       of 120 planned from the old rule table clears [300, 310). That drops
+       part of rule 100 and leaves [310, 314) of the deleted rule valid, and a
+       second insert of 100 planned after it gives the rule two blocks.
+     - serious
+     - The plan stage takes the next command only once the insert's
+       bookkeeping is final, at the end of its move phase.
+     - ``make test-update_engine`` (case o1_move_then_delete),
+       ``make test-top_overlap_o1``
+   * - O2
+     - The early bookkeeping leaves out the free entries, so the next insert
+       sees the block of the insert being written as free, places its own
+       block over it and overwrites it after the first commit.
+     - serious
+     - The present map, rule table, links and free counts are all updated in
+       that one early step. Only the commit vector waits for the commit
+       change.
+     - ``make test-update_engine`` (case o2_second_in_first_place),
+       ``make test-top_overlap_o2``
+   * - O3
+     - The expander assumes that a refusal comes only while nothing is
+       emitted, so discarding a refused command flushes the bank that is
+       emitting the previous insert, which then hangs or commits stale
+       entries.
+     - serious
+     - The engine answers every insert header with an accept bit in the cycle
+       of its transfer. A refused insert gives back only its own buffer bank,
+       and nothing is discarded after a header transfer.
+     - ``make test-update_engine`` (case o3_refusals_while_emitting),
+       ``make test-top_overlap_o3``
+   * - O4
+     - In the churn, inserts and deletes alternate. A delete that holds the
+       plan stage and a buffer bank until the previous insert commits hides
+       only its own short planning, and the next insert's planning still
+       idles the write slots. The estimate of the gain also took the
+       450-cycle target as the cycle count.
+     - moderate
+     - A delete takes no buffer bank. Once planned it applies its bookkeeping
+       and waits, like a refusal, in a queue of commit changes and
+       completions that drains in command order, so the next insert is
+       planned while the previous one writes. The gain is measured on the
+       churn before and after the change, not derived.
+     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn``,
+       ``make test-update_engine`` (cases cplfull_insert_delete_insert and
+       reset_both_stages_busy), ``make test-top_overlap_cplfull``,
+       ``make test-top_overlap_reset``

@@ -495,8 +495,9 @@ Commands and completions
 ------------------------
 
 Commands arrive on the command stream, one command per packet delimited by
-``cmd_tlast_i``. They are executed one at a time in arrival order, and each
-command produces exactly one completion beat, in the same order.
+``cmd_tlast_i``. Their results are those of executing them one at a time in
+arrival order, and each command produces exactly one completion beat, in the
+same order.
 
 Command formats
 ~~~~~~~~~~~~~~~
