@@ -71,10 +71,6 @@ package ila_update_engine_pkg;
     PS_FIND_PREV,
     PS_FULL,
     PS_REFUSE,
-    PS_READ_PREV,
-    PS_READ_NEXT,
-    PS_READ_WAIT,
-    PS_GAP,
     PS_PLAN,
     PS_HANDOFF,
     PS_DEL_READ,
@@ -85,7 +81,6 @@ package ila_update_engine_pkg;
 
   typedef enum logic [3:0] {
     WS_IDLE,
-    WS_START,
     WS_MOVE,
     WS_LINK,
     WS_BOOK,

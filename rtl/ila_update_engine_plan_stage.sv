@@ -68,7 +68,9 @@ module ila_update_engine_plan_stage
   logic prev_found_q;
   logic [RULE_W-1:0] prev_rule_q;
   logic [SPAN_W-1:0] gap_lo_q;
-  logic [SPAN_W-1:0] gap_end;
+  logic [SPAN_W-1:0] gap_end_q;
+  logic [1:0] next_read_q;
+  logic [1:0] prev_read_q;
 
   // delete
   entry_range_t delete_range_q;
@@ -170,8 +172,12 @@ module ila_update_engine_plan_stage
           end else if (exact) begin
             state_d = PS_REFUSE;
           end else if (SPAN_W'(hdr_q.rule) == region_lo_q) begin
+            rule_req_o = search_found_i;
+            rule_addr_o = search_index_i;
             state_d = PS_FULL;
           end else begin
+            rule_req_o = search_found_i;
+            rule_addr_o = search_index_i;
             search_o = 1'b1;
             search_from_o = hdr_q.rule - 1'b1;
             search_up_o = 1'b0;
@@ -182,19 +188,22 @@ module ila_update_engine_plan_stage
 
       PS_FIND_PREV: begin
         if (search_done_i) begin
+          rule_req_o = search_found_i;
+          rule_addr_o = search_index_i;
           state_d = PS_FULL;
         end
       end
 
       // the header of an insert that fits is taken here, and its entries follow
       PS_FULL: begin
-        if (region_free_valid_i) begin
+        if (region_free_valid_i && next_read_q == '0 && prev_read_q == '0) begin
           if (full) begin
             state_d = PS_REFUSE;
           end else begin
             hdr_ready_o = 1'b1;
             hdr_accept_o = 1'b1;
-            state_d = PS_READ_PREV;
+            plan_start = 1'b1;
+            state_d = PS_PLAN;
           end
         end
       end
@@ -208,27 +217,6 @@ module ila_update_engine_plan_stage
                                         hdr_q.entries, hdr_q.field_count));
         end
         state_d = PS_IDLE;
-      end
-
-      PS_READ_PREV: begin
-        rule_req_o  = prev_found_q;
-        rule_addr_o = prev_rule_q;
-        state_d = PS_READ_NEXT;
-      end
-
-      PS_READ_NEXT: begin
-        rule_req_o  = next_found_q;
-        rule_addr_o = next_rule_q;
-        state_d = PS_READ_WAIT;
-      end
-
-      PS_READ_WAIT: begin
-        state_d = PS_GAP;
-      end
-
-      PS_GAP: begin
-        plan_start = 1'b1;
-        state_d = PS_PLAN;
       end
 
       // both splits are costed before the insert is handed on
@@ -293,6 +281,9 @@ module ila_update_engine_plan_stage
       prev_found_q <= 1'b0;
       prev_rule_q <= '0;
       gap_lo_q <= '0;
+      gap_end_q <= '0;
+      next_read_q <= '0;
+      prev_read_q <= '0;
       delete_range_q <= '0;
       delete_count_q <= '0;
     end else begin
@@ -300,6 +291,16 @@ module ila_update_engine_plan_stage
 
       if (book_done_i) begin
         insert_open_q <= 1'b0;
+      end
+
+      // the neighbours' blocks are read while the searches go on, data two cycles later
+      next_read_q <= {next_read_q[0], 1'b0};
+      prev_read_q <= {prev_read_q[0], 1'b0};
+      if (next_read_q[1]) begin
+        gap_end_q <= SPAN_W'(rule_rdata_i.base);
+      end
+      if (prev_read_q[1]) begin
+        gap_lo_q <= SPAN_W'(rule_rdata_i.base) + rule_rdata_i.count;
       end
 
       unique case (state_q)
@@ -319,6 +320,9 @@ module ila_update_engine_plan_stage
             next_found_q <= search_found_i;
             next_rule_q  <= search_index_i;
             refuse_q <= (hdr_q.opcode == OP_DELETE) ? ST_NOT_FOUND : ST_EXISTS;
+            gap_lo_q <= region_lo_q;
+            gap_end_q <= region_end_q;
+            next_read_q[0] <= (hdr_q.opcode == OP_INSERT) && !exact && search_found_i;
           end
         end
 
@@ -326,15 +330,12 @@ module ila_update_engine_plan_stage
           if (search_done_i) begin
             prev_found_q <= search_found_i;
             prev_rule_q  <= search_index_i;
+            prev_read_q[0] <= search_found_i;
           end
         end
 
         PS_FULL: begin
           refuse_q <= ST_FULL;
-        end
-
-        PS_READ_WAIT: begin
-          gap_lo_q <= prev_found_q ? SPAN_W'(rule_rdata_i.base) + rule_rdata_i.count : region_lo_q;
         end
 
         PS_HANDOFF: begin
@@ -363,8 +364,6 @@ module ila_update_engine_plan_stage
   assign space_free_o = delete_range_q;
 
   // chain costing
-  assign gap_end = next_found_q ? SPAN_W'(rule_rdata_i.base) : region_end_q;
-
   ila_update_engine_plan u_plan (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -372,7 +371,7 @@ module ila_update_engine_plan_stage
       .rule_i         (hdr_q.rule),
       .count_i        (count_q),
       .gap_lo_i       (gap_lo_q),
-      .gap_end_i      (gap_end),
+      .gap_end_i      (gap_end_q),
       .next_found_i   (next_found_q),
       .next_rule_i    (next_rule_q),
       .prev_found_i   (prev_found_q),
@@ -453,6 +452,7 @@ module ila_update_engine_plan_stage
   `ILA_ASSERT(a_search_idle, search_o |-> !search_busy_i, clk_i, rst_ni)
   `ILA_ASSERT(a_full_settled, state_q == PS_FULL && hdr_take |-> region_free_valid_i, clk_i,
               rst_ni)
+  `ILA_ASSERT(a_one_read, next_read_q == '0 || prev_read_q == '0, clk_i, rst_ni)
 
   `ILA_COVER(c_downward_split, state_q == PS_PLAN && plan_done && plan_downward, clk_i, rst_ni)
   `ILA_COVER(c_refusal_while_open, refuse_now && insert_open_q, clk_i, rst_ni)

@@ -56,6 +56,10 @@ module ila_update_engine_write_stage
   write_stage_e state_d;
 
   insert_plan_t plan_q;
+  logic move_up;
+  logic [RULE_W-1:0] move_up_far_rule;
+  logic [SPAN_W-1:0] move_up_target;
+  logic move_down;
   entry_range_t block_q;
   logic [SPAN_W-1:0] new_index_q;
   logic [SPAN_W-1:0] new_left_q;
@@ -120,13 +124,9 @@ module ila_update_engine_write_stage
     unique case (state_q)
       WS_IDLE: begin
         if (start) begin
-          state_d = WS_START;
+          move_start = plan_i.up || plan_i.down;
+          state_d = (plan_i.up || plan_i.down) ? WS_MOVE : WS_LINK;
         end
-      end
-
-      WS_START: begin
-        move_start = plan_q.up || plan_q.down;
-        state_d = (plan_q.up || plan_q.down) ? WS_MOVE : WS_LINK;
       end
 
       // the upper chain, then the lower chain, each farthest block first
@@ -216,15 +216,12 @@ module ila_update_engine_write_stage
         WS_IDLE: begin
           if (start) begin
             plan_q <= plan_i;
+            block_q.valid <= 1'b1;
+            block_q.lo <= plan_i.place[ENTRY_W-1:0];
+            block_q.hi <= ENTRY_W'(plan_i.place + plan_i.count - 1'b1);
+            new_index_q <= plan_i.place;
+            new_left_q <= plan_i.count;
           end
-        end
-
-        WS_START: begin
-          block_q.valid <= 1'b1;
-          block_q.lo <= plan_q.place[ENTRY_W-1:0];
-          block_q.hi <= ENTRY_W'(plan_q.place + plan_q.count - 1'b1);
-          new_index_q <= plan_q.place;
-          new_left_q <= plan_q.count;
         end
 
         WS_ENTRY: begin
@@ -247,8 +244,7 @@ module ila_update_engine_write_stage
     end
   end
 
-  assign owns_table_o = (state_q == WS_START) || (state_q == WS_MOVE) || (state_q == WS_LINK)
-                        || (state_q == WS_BOOK);
+  assign owns_table_o = (state_q == WS_MOVE) || (state_q == WS_LINK) || (state_q == WS_BOOK);
   assign book_done_o = (state_q == WS_SETTLE);
   assign entry_ready_o = (state_q == WS_ENTRY);
   assign write_valid_o = (state_q == WS_WRITE) || move_write_valid;
@@ -277,15 +273,21 @@ module ila_update_engine_write_stage
       .rdata_o(mirror_rdata)
   );
 
+  // the mover takes its first block in the start cycle, before the plan is registered
+  assign move_up = (state_q == WS_IDLE) ? plan_i.up : plan_q.up;
+  assign move_up_far_rule = (state_q == WS_IDLE) ? plan_i.up_far_rule : plan_q.up_far_rule;
+  assign move_up_target = (state_q == WS_IDLE) ? plan_i.up_target : plan_q.up_target;
+  assign move_down = (state_q == WS_IDLE) ? plan_i.down : plan_q.down;
+
   ila_update_engine_move u_move (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (move_start),
-      .up_i            (plan_q.up),
-      .up_far_rule_i   (plan_q.up_far_rule),
-      .up_target_i     (plan_q.up_target),
+      .up_i            (move_up),
+      .up_far_rule_i   (move_up_far_rule),
+      .up_target_i     (move_up_target),
       .up_last_rule_i  (plan_q.next.rule),
-      .down_i          (plan_q.down),
+      .down_i          (move_down),
       .down_far_rule_i (plan_q.down_far_rule),
       .down_target_i   (plan_q.down_target),
       .down_last_rule_i(plan_q.prev.rule),

@@ -566,6 +566,7 @@ module tb_update_engine;
 
   // expander, entries of accepted inserts in order
   int feed_part = 0;
+  int entry_gap = 0;
   always @(posedge clk_i) begin
     if (entry_valid && entry_ready) begin
       if (feed.size() == 0) fail("entry taken with no rule pending");
@@ -575,7 +576,13 @@ module tb_update_engine;
         feed_part = 0;
       end
     end
-    if (feed.size() != 0 && (entry_valid && !entry_ready || perf_mode || $urandom_range(
+    // gaps in the entry stream, also while the engine waits for the next entry
+    if (entry_valid && entry_ready && !perf_mode && $urandom_range(0, 7) == 0) begin
+      entry_gap = $urandom_range(1, 30);
+    end else if (entry_gap != 0) begin
+      entry_gap--;
+    end
+    if (feed.size() != 0 && (entry_valid && !entry_ready || perf_mode || entry_gap == 0 && $urandom_range(
             0, 3
         ) != 0)) begin
       entry_valid <= 1'b1;
