@@ -98,7 +98,7 @@ module ila_update_engine_order
   );
 
   assign cpl_valid_o = !cpl_empty;
-  assign cpl_room_o = !cpl_full;
+  assign cpl_room_o  = !cpl_full;
 
   // entries committed, changed by the commit changes of inserts and deletes
   always_ff @(posedge clk_i or negedge rst_ni) begin

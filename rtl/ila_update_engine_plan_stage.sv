@@ -35,20 +35,20 @@ module ila_update_engine_plan_stage
     output logic      [RULE_W-1:0] rule_addr_o,
     input  rule_loc_t              rule_rdata_i,
 
-    output logic              link_read_o,
-    output logic [RULE_W-1:0] link_rule_o,
-    input  link_t             next_link_i,
-    input  link_t             prev_link_i,
-    output logic              link_delete_o,
-    input  logic              links_busy_i,
-    output logic [RULE_W-1:0] rule_o,
+    output logic               link_read_o,
+    output logic  [RULE_W-1:0] link_rule_o,
+    input  link_t              next_link_i,
+    input  link_t              prev_link_i,
+    output logic               link_delete_o,
+    input  logic               links_busy_i,
+    output logic  [RULE_W-1:0] rule_o,
 
-    output logic [BANK_SEL_W-1:0] region_first_bank_o,
-    output logic [BANK_SEL_W-1:0] region_last_bank_o,
-    input  logic [    SPAN_W-1:0] region_free_i,
-    input  logic                  region_free_valid_i,
-    output logic                  space_update_o,
-    output entry_range_t          space_free_o
+    output logic         [BANK_SEL_W-1:0] region_first_bank_o,
+    output logic         [BANK_SEL_W-1:0] region_last_bank_o,
+    input  logic         [    SPAN_W-1:0] region_free_i,
+    input  logic                          region_free_valid_i,
+    output logic                          space_update_o,
+    output entry_range_t                  space_free_o
 );
 
   plan_stage_e state_q;
@@ -116,8 +116,8 @@ module ila_update_engine_plan_stage
                                         input cpl_t cpl);
     order_t order;
     order.kind = kind;
-    order.clr = clr;
-    order.cpl = cpl;
+    order.clr  = clr;
+    order.cpl  = cpl;
     return order;
   endfunction
 
@@ -152,11 +152,19 @@ module ila_update_engine_plan_stage
     unique case (state_q)
       PS_IDLE: begin
         if (refuse_now) begin
-          hdr_ready_o  = 1'b1;
+          hdr_ready_o = 1'b1;
           order_push_o = 1'b1;
-          order_o = make_order(ORDER_REFUSE, '0,
-                               make_cpl(hdr_i.raw_opcode, hdr_i.profile, hdr_i.rule, hdr_i.status,
-                                        hdr_i.entries, hdr_i.field_count));
+          order_o = make_order(
+            ORDER_REFUSE,
+            '0,
+            make_cpl(
+              hdr_i.raw_opcode,
+              hdr_i.profile,
+              hdr_i.rule,
+              hdr_i.status,
+              hdr_i.entries,
+              hdr_i.field_count)
+          );
         end else if (table_start) begin
           search_o = 1'b1;
           search_from_o = hdr_i.rule;
@@ -212,9 +220,17 @@ module ila_update_engine_plan_stage
         hdr_ready_o  = 1'b1;
         order_push_o = 1'b1;
         if (refuse_q != ST_NOT_FOUND) begin
-          order_o = make_order(ORDER_REFUSE, '0,
-                               make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, refuse_q,
-                                        hdr_q.entries, hdr_q.field_count));
+          order_o = make_order(
+            ORDER_REFUSE,
+            '0,
+            make_cpl(
+              hdr_q.raw_opcode,
+              hdr_q.profile,
+              hdr_q.rule,
+              refuse_q,
+              hdr_q.entries,
+              hdr_q.field_count)
+          );
         end
         state_d = PS_IDLE;
       end
@@ -231,9 +247,12 @@ module ila_update_engine_plan_stage
 
       PS_HANDOFF: begin
         order_push_o = 1'b1;
-        order_o = make_order(ORDER_INSERT, '0,
-                             make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK,
-                                      hdr_q.entries, hdr_q.field_count));
+        order_o = make_order(
+          ORDER_INSERT,
+          '0,
+          make_cpl(
+            hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK, hdr_q.entries, hdr_q.field_count)
+        );
         state_d = PS_IDLE;
       end
 
@@ -257,9 +276,12 @@ module ila_update_engine_plan_stage
       PS_DEL_SETTLE: begin
         space_update_o = 1'b1;
         order_push_o = 1'b1;
-        order_o = make_order(ORDER_DELETE, delete_range_q,
-                             make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK,
-                                      COUNT_W'(delete_count_q), '0));
+        order_o = make_order(
+          ORDER_DELETE,
+          delete_range_q,
+          make_cpl(
+            hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK, COUNT_W'(delete_count_q), '0)
+        );
         state_d = PS_IDLE;
       end
 
@@ -318,7 +340,7 @@ module ila_update_engine_plan_stage
         PS_FIND_RULE: begin
           if (search_done_i) begin
             next_found_q <= search_found_i;
-            next_rule_q  <= search_index_i;
+            next_rule_q <= search_index_i;
             refuse_q <= (hdr_q.opcode == OP_DELETE) ? ST_NOT_FOUND : ST_EXISTS;
             gap_lo_q <= region_lo_q;
             gap_end_q <= region_end_q;
@@ -329,7 +351,7 @@ module ila_update_engine_plan_stage
         PS_FIND_PREV: begin
           if (search_done_i) begin
             prev_found_q <= search_found_i;
-            prev_rule_q  <= search_index_i;
+            prev_rule_q <= search_index_i;
             prev_read_q[0] <= search_found_i;
           end
         end
@@ -416,9 +438,10 @@ module ila_update_engine_plan_stage
   `ILA_ASSERT_KNOWN(a_hdr_known, !hdr_valid_i || !$isunknown(hdr_i), clk_i, rst_ni)
   `ILA_ASSERT(a_hdr_held, hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(hdr_i), clk_i,
               rst_ni)
-  `ILA_ASSERT(a_hdr_seen,
-              state_q inside {PS_FIND_RULE, PS_FIND_PREV, PS_FULL, PS_REFUSE, PS_DEL_READ} |->
-              hdr_valid_i && hdr_i == hdr_q, clk_i, rst_ni)
+  `ILA_ASSERT(
+      a_hdr_seen,
+      state_q inside {PS_FIND_RULE, PS_FIND_PREV, PS_FULL, PS_REFUSE, PS_DEL_READ} |-> hdr_valid_i && hdr_i == hdr_q,
+      clk_i, rst_ni)
   `ILA_ASSERT(a_accept_insert_only, hdr_accept_o |-> hdr_q.opcode == OP_INSERT, clk_i, rst_ni)
   `ILA_ASSERT(a_take_has_header, hdr_ready_o |-> hdr_valid_i, clk_i, rst_ni)
   `ILA_ASSERT(
@@ -436,8 +459,8 @@ module ila_update_engine_plan_stage
   // the order queue has room for every push, and table work waits for open bookkeeping
   `ILA_ASSERT(a_push_room, order_push_o |-> order_room_i, clk_i, rst_ni)
   `ILA_ASSERT(a_one_open_insert, state_q == PS_HANDOFF |-> !insert_open_q, clk_i, rst_ni)
-  `ILA_ASSERT(a_closed_before_table, state_q != PS_IDLE && state_q != PS_HANDOFF |-> !insert_open_q,
-              clk_i, rst_ni)
+  `ILA_ASSERT(a_closed_before_table,
+              state_q != PS_IDLE && state_q != PS_HANDOFF |-> !insert_open_q, clk_i, rst_ni)
   `ILA_ASSERT(a_book_done_open, book_done_i |-> insert_open_q, clk_i, rst_ni)
   `ILA_ASSERT(a_plan_held, plan_valid_o && $past(plan_valid_o) |-> $stable(plan_o), clk_i, rst_ni)
 
@@ -450,8 +473,7 @@ module ila_update_engine_plan_stage
       state_q == PS_PLAN && plan_done |-> plan_place >= region_lo_q && plan_place + count_q <= region_end_q,
       clk_i, rst_ni)
   `ILA_ASSERT(a_search_idle, search_o |-> !search_busy_i, clk_i, rst_ni)
-  `ILA_ASSERT(a_full_settled, state_q == PS_FULL && hdr_take |-> region_free_valid_i, clk_i,
-              rst_ni)
+  `ILA_ASSERT(a_full_settled, state_q == PS_FULL && hdr_take |-> region_free_valid_i, clk_i, rst_ni)
   `ILA_ASSERT(a_one_read, next_read_q == '0 || prev_read_q == '0, clk_i, rst_ni)
 
   `ILA_COVER(c_downward_split, state_q == PS_PLAN && plan_done && plan_downward, clk_i, rst_ni)

@@ -131,9 +131,10 @@ module ila_update_engine_space
   assign region_free_valid_o = (settle_q == '0);
 
   `ILA_ASSERT_KNOWN(a_update_known, update_i, clk_i, rst_ni)
-  `ILA_ASSERT(a_update_ranges_ordered,
-              update_i |-> (!fill_i.valid || fill_i.lo <= fill_i.hi) && (!free_i.valid || free_i.lo <= free_i.hi),
-              clk_i, rst_ni)
+  `ILA_ASSERT(
+      a_update_ranges_ordered,
+      update_i |-> (!fill_i.valid || fill_i.lo <= fill_i.hi) && (!free_i.valid || free_i.lo <= free_i.hi),
+      clk_i, rst_ni)
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     `ILA_ASSERT(a_bank_free_bounded, bank_free_q[bank] <= BANK_COUNT_W'(BANK_ENTRIES), clk_i,
                 rst_ni)

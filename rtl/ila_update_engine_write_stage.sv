@@ -36,14 +36,14 @@ module ila_update_engine_write_stage
     output rule_loc_t              rule_wdata_o,
     input  rule_loc_t              rule_rdata_i,
 
-    output logic              link_read_o,
-    output logic [RULE_W-1:0] link_rule_o,
-    input  link_t             next_link_i,
-    input  link_t             prev_link_i,
-    output logic              link_insert_o,
-    output logic [RULE_W-1:0] rule_o,
-    output link_t             rule_next_o,
-    output link_t             rule_prev_o,
+    output logic               link_read_o,
+    output logic  [RULE_W-1:0] link_rule_o,
+    input  link_t              next_link_i,
+    input  link_t              prev_link_i,
+    output logic               link_insert_o,
+    output logic  [RULE_W-1:0] rule_o,
+    output link_t              rule_next_o,
+    output link_t              rule_prev_o,
 
     output logic map_set_o,
 
@@ -330,10 +330,13 @@ module ila_update_engine_write_stage
               rst_ni)
 
   // once offered, the commit change stays offered, because nothing else fills the completions
-  `ILA_ASSERT(a_commit_held, state_q == WS_COMMIT && commit_valid_o && !commit_ready_i |=>
-              commit_valid_o, clk_i, rst_ni)
-  `ILA_ASSERT(a_block_in_region, state_q == WS_SETTLE |-> SPAN_W'(block_q.lo) >= plan_q.region_lo
-              && SPAN_W'(block_q.hi) < plan_q.region_end, clk_i, rst_ni)
+  `ILA_ASSERT(a_commit_held,
+              state_q == WS_COMMIT && commit_valid_o && !commit_ready_i |=> commit_valid_o, clk_i,
+              rst_ni)
+  `ILA_ASSERT(
+      a_block_in_region,
+      state_q == WS_SETTLE |-> SPAN_W'(block_q.lo) >= plan_q.region_lo && SPAN_W'(block_q.hi) < plan_q.region_end,
+      clk_i, rst_ni)
 
   `ILA_COVER(c_commit_waits_for_room, state_q == WS_COMMIT && !cpl_room_i, clk_i, rst_ni)
 

@@ -1352,10 +1352,12 @@ module tb_update_engine;
     rst_ni <= 1'b1;
     repeat (2) @(posedge clk_i);
 
+    // statements after a $finish still run in its time step, so the rate run waits here
     if ($test$plusargs("rate_only")) begin
       table_churn();
       $display("PASS update_engine_rate seed %0d", seed);
       $finish;
+      forever @(negedge clk_i);
     end
 
     if (!$value$plusargs("overlap=%s", path)) fail("no +overlap= file");
