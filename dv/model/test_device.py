@@ -181,6 +181,10 @@ class Placement(unittest.TestCase):
         self.assertEqual([v for v, _ in other.steps], [0, 1, 1])
 
 
+# first token of the step function in each record that carries one
+STEP_START = {"exp": 1, "key": 4, "fkey": 6}
+
+
 class RandomTable(unittest.TestCase):
     def test_lookup_matches_brute_force_and_trackers(self):
         rng = random.Random(0x7AB1E)
@@ -421,30 +425,62 @@ class Generators(unittest.TestCase):
         self.assertTrue(any(line.startswith("churn inserts") for line in lines))
 
     def test_cases_expect_hits_and_misses(self):
+        # the churn workload's catch-all rules leave its lookups no miss
         for name, function in sorted(cases.CASES.items()):
-            if name in ("churn", "status"):
+            if name.startswith("churn") or name == "status":
                 continue
             hits = set()
             for line in function().writer.text().splitlines():
                 fields = line.split()
-                if fields and fields[0] in ("exp", "key"):
-                    first = 1 if fields[0] == "exp" else 4
+                if fields and fields[0] in STEP_START:
+                    first = STEP_START[fields[0]]
                     for index in range(int(fields[first])):
                         hits.add(int(fields[first + 2 + 2 * index], 16) >> 127)
             self.assertEqual(hits, {0, 1}, name)
 
     def test_step_functions_ascend(self):
-        for name in ("back2back", "delete_chain", "r5_write", "write_offset"):
+        for name in ("back2back", "delete_chain", "r5_write", "write_offset", "stress"):
             text = cases.CASES[name]().writer.text()
             for line in text.splitlines():
                 fields = line.split()
-                if fields and fields[0] in ("exp", "key"):
-                    first = 1 if fields[0] == "exp" else 4
+                if fields and fields[0] in STEP_START:
+                    first = STEP_START[fields[0]]
                     count = int(fields[first])
                     versions = [int(fields[first + 1 + 2 * i]) for i in range(count)]
-                    self.assertEqual(len(fields), first + 1 + 2 * count)
+                    events = fields[first + 1 + 2 * count:]
+                    if fields[0] != "fkey":
+                        self.assertEqual(events, [])
+                    self.assertTrue(all(e[0] in "imd" and e[1:].isdigit() for e in events), line[-60:])
                     self.assertEqual(versions[0], 0)
                     self.assertEqual(versions, sorted(versions), (name, line[:60]))
+
+    def test_stress_keys_follow_their_commands(self):
+        text = cases.CASES["stress"]().writer.text()
+        kinds = {"i": 0, "m": 0, "d": 0}
+        for line in text.splitlines():
+            fields = line.split()
+            if fields and fields[0] == "fkey":
+                command, first, last = (int(f) for f in fields[1:4])
+                self.assertLess(first, command)
+                self.assertLessEqual(command, last)
+                count = int(fields[6])
+                for event in fields[7 + 2 * count:]:
+                    kinds[event[0]] += 1
+                    self.assertTrue(first < int(event[1:]) <= last, line[-60:])
+        # every kind of change reaches the rule that some key finds
+        self.assertTrue(all(count > 100 for count in kinds.values()), kinds)
+
+    def test_compact_tracker_skips_idle_moves(self):
+        device = prefix_device()
+        insert(device, 10, 1, 6, 1)
+        insert(device, 20, 1, 65534, 2)
+        device.rules[10].base = 100
+        device.rules[20].base = 104
+        tracker = Tracker(device, 0, field_vector({0: 3, 1: 1}), compact=True)
+        tracker.record(0, tracker.result(device))
+        outcome = device.command(dev.insert_beats(0, 15, [(1, 6), (0, 0), (0, 0)], 0xF, 2 << 16, 0xFFFF << 16))
+        tracker.record(1, tracker.result(device), tracker.update(device, outcome))
+        self.assertEqual([v for v, _ in tracker.steps], [0])
 
 
 if __name__ == "__main__":

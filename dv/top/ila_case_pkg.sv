@@ -11,6 +11,7 @@ package ila_case_pkg;
     REC_IDLE,
     REC_RESET,
     REC_MEASURE,
+    REC_FOCUS,
     REC_SKEW,
     REC_STALL,
     REC_END
@@ -18,7 +19,7 @@ package ila_case_pkg;
 
   // result beat as a step function of the version. A pair whose version repeats in the next pair is
   // a result seen in the middle of that command, between versions v-1 and v, at rank 2v-1, and the
-  // result of version v itself has rank 2v.
+  // result of version v itself has rank 2v. Versions never descend, so a search halves.
   class step_fn;
     int unsigned  version[$];
     logic [127:0] result[$];
@@ -27,17 +28,34 @@ package ila_case_pkg;
       return i + 1 < version.size() && version[i + 1] == version[i];
     endfunction
 
-    function logic [127:0] at(int unsigned v);
-      logic [127:0] r = result[0];
-      foreach (version[i]) if (version[i] <= v && !middle(i)) r = result[i];
-      return r;
+    // index of the first pair whose version is above v
+    function int above(int unsigned v);
+      int low = 0;
+      int high = version.size();
+      while (low < high) begin
+        int half = (low + high) / 2;
+        if (version[half] <= v) low = half + 1;
+        else high = half;
+      end
+      return low;
     endfunction
 
-    // results allowed at one rank
+    // the last pair of a version is never a middle one
+    function logic [127:0] at(int unsigned v);
+      int i = above(v);
+      return i == 0 ? result[0] : result[i - 1];
+    endfunction
+
+    // results allowed at one rank. A key with no middle pair at v keeps its result of version v-1
+    // until the command's last commit change, which a compact step function leaves unwritten.
     function void at_rank(int rank, ref logic [127:0] allowed[$]);
       allowed.delete();
       if (rank % 2 == 0) allowed.push_back(at(rank / 2));
-      else foreach (version[i]) if (middle(i) && 2 * version[i] - 1 == rank) allowed.push_back(result[i]);
+      else begin
+        int unsigned v = (rank + 1) / 2;
+        for (int i = above(v - 1); i < version.size() && version[i] == v && middle(i); i++) allowed.push_back(result[i]);
+        if (allowed.size() == 0) allowed.push_back(at(v - 1));
+      end
     endfunction
 
     function string image();
@@ -65,10 +83,17 @@ package ila_case_pkg;
     string        name;
   endclass
 
+  // a focus key belongs to one command and its results are known from version first to last. Its
+  // events name the commands that insert, move or delete the rule it finds.
   class pool_key;
     logic [1:0]   profile;
     logic [511:0] fv;
     step_fn       step;
+    int           command;
+    int           first;
+    int           last;
+    byte          event_kind[$];
+    int           event_version[$];
   endclass
 
   // tokens of one line
@@ -125,6 +150,7 @@ package ila_case_pkg;
   class case_file;
     case_record records[$];
     pool_key    pool[int];
+    pool_key    focus[int][$];
     string      error;
 
     local bit   bad;
@@ -159,11 +185,11 @@ package ila_case_pkg;
       return v;
     endfunction
 
-    local function step_fn steps(const ref string tokens[$], input int first);
+    local function step_fn steps(const ref string tokens[$], input int first, input bit more = 1'b0);
       step_fn s = new();
       int n = dec(tokens, first);
       if (n < 1) fail("empty step function");
-      if (tokens.size() != first + 1 + 2 * n) fail("step function length");
+      if (more ? tokens.size() < first + 1 + 2 * n : tokens.size() != first + 1 + 2 * n) fail("step function length");
       for (int i = 0; i < n && !bad; i++) begin
         s.version.push_back(dec(tokens, first + 1 + 2 * i));
         s.result.push_back(128'(hex(tokens, first + 2 + 2 * i, 32)));
@@ -277,6 +303,34 @@ package ila_case_pkg;
             r.kind = REC_MEASURE;
             r.name = tokens[1];
           end
+          "focus": begin
+            if (tokens.size() != 1) fail("focus takes no field");
+            r.kind = REC_FOCUS;
+          end
+          "fkey": begin
+            pool_key k = new();
+            int n;
+            k.command = dec(tokens, 1);
+            k.first = dec(tokens, 2);
+            k.last = dec(tokens, 3);
+            k.profile = 2'(hex(tokens, 4, 1));
+            k.fv = hex(tokens, 5, 128);
+            k.step = steps(tokens, 6, 1'b1);
+            if (k.first >= k.command || k.last < k.command) fail("focus key versions do not hold its command");
+            n = 6 + 1 + 2 * k.step.version.size();
+            for (int i = n; i < tokens.size() && !bad; i++) begin
+              bit ok;
+              string word = tokens[i];
+              if (word.len() < 2 || !(word[0] inside {"i", "m", "d"})) fail($sformatf("bad event '%s'", word));
+              else begin
+                k.event_kind.push_back(word[0]);
+                k.event_version.push_back(dec_value(word.substr(1, word.len() - 1), ok));
+                if (!ok) fail($sformatf("bad event '%s'", word));
+              end
+            end
+            focus[k.command].push_back(k);
+            continue;
+          end
           "skew": begin
             if (tokens.size() != 3 || !(tokens[1] inside {"hdr", "cpl"})) fail("skew takes hdr or cpl and a count");
             r.kind = REC_SKEW;
@@ -315,6 +369,7 @@ package ila_case_pkg;
     logic [511:0] fv;
     step_fn       step;
     bit           streamed;
+    pool_key      key;
     int           line;
   endclass
 

@@ -1,18 +1,39 @@
 module ila_top_tb;
-  import ila_pkg::*;
   import ila_case_pkg::*;
+
+  // port widths and rules of the interface specification, kept apart from the design's package
+  localparam int FvWidth = 512;
+  localparam int UserWidth = 34;
+  localparam int BeatWidth = 128;
+  localparam int AxilAddrWidth = 12;
+  localparam int AxilDataWidth = 32;
+  localparam int LookupLatency = 12;
+  localparam int OutstandingLimit = LookupLatency + 1;
+  localparam int WriteSpacing = 16;
+  localparam int CommandLimit = 4;
+  localparam logic [3:0] OpInsert = 4'd1;
+  localparam logic [3:0] OpDelete = 4'd2;
+  localparam logic [3:0] StatusOk = 4'd0;
 
   localparam int ClockPs = 2222;
   localparam real ClockHz = 450.0e6;
-  localparam int OutstandingLimit = 13;
-  localparam int CommandLimit = 4;
   localparam int WatchdogCycles = 200000;
   localparam int CycleLimitDefault = 5000000;
   localparam int GapPercent = 30;
   localparam int ReadyPercent = 70;
+
+  // targets of the requirements
   localparam real LookupRateTarget = 15.0 / 16.0;
   localparam int LatencyTarget = 16;
   localparam real CommandRateTarget = 1.0e6;
+
+  // thresholds of the churn stress
+  localparam int StressWinnersMin = 200;
+  localparam int StressMovedMin = 1000;
+  localparam int StressInsertedMin = 200;
+  localparam int StressDeletedMin = 200;
+  localparam int StressBetweenMin = 1;
+  localparam int StressMissPercentMin = 5;
 
   // clock and reset
   logic clk = 1'b0;
@@ -22,35 +43,35 @@ module ila_top_tb;
   // dut ports
   logic                     lookup_tvalid = 1'b0;
   logic                     lookup_tready;
-  logic [FV_W-1:0]          lookup_tdata = '0;
-  logic [LOOKUP_USER_W-1:0] lookup_tuser = '0;
+  logic [FvWidth-1:0]       lookup_tdata = '0;
+  logic [UserWidth-1:0]     lookup_tuser = '0;
   logic                     result_tvalid;
   logic                     result_tready = 1'b0;
-  logic [RESULT_W-1:0]      result_tdata;
+  logic [BeatWidth-1:0]     result_tdata;
   logic                     cmd_tvalid = 1'b0;
   logic                     cmd_tready;
-  logic [CMD_W-1:0]         cmd_tdata = '0;
+  logic [BeatWidth-1:0]     cmd_tdata = '0;
   logic                     cmd_tlast = 1'b0;
   logic                     cpl_tvalid;
   logic                     cpl_tready = 1'b0;
-  logic [CMD_W-1:0]         cpl_tdata;
+  logic [BeatWidth-1:0]     cpl_tdata;
   logic                     cpl_tlast;
   logic                     awvalid = 1'b0;
   logic                     awready;
-  logic [AXIL_ADDR_W-1:0]   awaddr = '0;
+  logic [AxilAddrWidth-1:0] awaddr = '0;
   logic                     wvalid = 1'b0;
   logic                     wready;
-  logic [AXIL_DATA_W-1:0]   wdata = '0;
+  logic [AxilDataWidth-1:0] wdata = '0;
   logic [3:0]               wstrb = '0;
   logic                     bvalid;
   logic                     bready = 1'b0;
   logic [1:0]               bresp;
   logic                     arvalid = 1'b0;
   logic                     arready;
-  logic [AXIL_ADDR_W-1:0]   araddr = '0;
+  logic [AxilAddrWidth-1:0] araddr = '0;
   logic                     rvalid;
   logic                     rready = 1'b0;
-  logic [AXIL_DATA_W-1:0]   rdata;
+  logic [AxilDataWidth-1:0] rdata;
   logic [1:0]               rresp;
 
   ila_top dut (
@@ -130,6 +151,9 @@ module ila_top_tb;
   axi_item       axi_queue[$];
 
   bit            measuring;
+  bit            focus_on;
+  bit            stress_check;
+  int            stream_tag;
   bit            stall_mode;
   int            stall_end;
   bit            skew_cpl_hold;
@@ -146,6 +170,21 @@ module ila_top_tb;
   int            total_resets;
   int            targets_missed;
   int            total_held;
+  int            total_on_time;
+  int            total_after_stall;
+  int            latency_longest;
+
+  // churn stress totals
+  int            total_misses;
+  int            total_between;
+  int            focus_results;
+  int            focus_moved;
+  int            focus_moved_after;
+  int            focus_inserted;
+  int            focus_inserted_seen;
+  int            focus_deleted;
+  int            focus_deleted_seen;
+  bit            winners[logic [63:0]];
 
   function automatic bit relaxed();
     return measuring || always_ready || stall_mode;
@@ -158,7 +197,7 @@ module ila_top_tb;
 
   // a short random ready pattern with an occasional long stall, per port
   int ready_hold[4];
-  function automatic logic pick_ready(int port);
+  function automatic logic pick_ready(logic [1:0] port);
     if (relaxed()) return 1'b1;
     if (ready_hold[port] > 0) begin
       ready_hold[port]--;
@@ -201,14 +240,17 @@ module ila_top_tb;
     end else if (lookup_wait > 0 && !relaxed()) begin
       lookup_wait--;
       lookup_tvalid <= 1'b0;
-    end else if (lookup_queue.size() != 0) begin
-      lookup_cur = lookup_queue.pop_front();
-      lookup_inflight.push_back(lookup_cur);
-      lookup_tvalid <= 1'b1;
-      lookup_tdata <= lookup_cur.fv;
-      lookup_tuser <= {lookup_cur.profile, lookup_cur.tag};
     end else begin
-      lookup_tvalid <= 1'b0;
+      if (lookup_queue.size() != 0) lookup_cur = lookup_queue.pop_front();
+      else if (focus_on) lookup_cur = focus_pick();
+      if (lookup_cur != null) begin
+        lookup_inflight.push_back(lookup_cur);
+        lookup_tvalid <= 1'b1;
+        lookup_tdata <= lookup_cur.fv;
+        lookup_tuser <= {lookup_cur.profile, lookup_cur.tag};
+      end else begin
+        lookup_tvalid <= 1'b0;
+      end
     end
   end
 
@@ -428,6 +470,35 @@ module ila_top_tb;
   int  occupancy;
 
 
+  // a focus lookup takes a key of a command in flight, half of the time of the oldest one, whose
+  // changes are being committed
+  function automatic lookup_item focus_pick();
+    int first = cpl_offered + 1;
+    int last = hdr_count + 1;
+    int version = first;
+    pool_key key;
+    lookup_item item;
+    if (cmd_queue.size() == 0 && cmd_cur == null && cpl_expect.size() == 0) begin
+      focus_on = 1'b0;
+      return null;
+    end
+    if ($urandom % 2 != 0) version = first + int'($urandom % unsigned'(last - first + 1));
+    if (!cases.focus.exists(version)) begin
+      version = first;
+      while (version <= last && !cases.focus.exists(version)) version++;
+      if (version > last) return null;
+    end
+    key = cases.focus[version][$urandom % cases.focus[version].size()];
+    item = new();
+    item.profile = key.profile;
+    item.tag = 32'(stream_tag++);
+    item.fv = key.fv;
+    item.step = key.step;
+    item.streamed = 1'b1;
+    item.key = key;
+    return item;
+  endfunction
+
   // measurement window
   int  window_start;
   int  window_cmds;
@@ -435,6 +506,7 @@ module ila_top_tb;
   int  window_offer_cycles;
   int  window_accepts;
   int  window_latency_max;
+  int  window_latency_min;
   int  window_results;
   int  window_ok;
   int  window_refused;
@@ -465,9 +537,61 @@ module ila_top_tb;
              where(p.item.line), seen, p.item.tag, p.accepted, p.lo, p.hi, last_rank, p.item.step.image());
     last_rank = chosen;
     total_results++;
-    if (seen[127]) total_hits++;
+    if (seen[127]) begin
+      total_hits++;
+      winners[seen[63:0]] = 1'b1;
+    end else begin
+      total_misses++;
+    end
     if (p.lo != p.hi) total_open_windows++;
-    if (chosen % 2 != 0) total_middles++;
+    if (chosen % 2 != 0) begin
+      automatic bit whole = 1'b0;
+      total_middles++;
+      for (int v = p.lo; v <= p.hi && !whole; v++) begin
+        logic [127:0] e = p.item.step.at(v);
+        if (p.item.streamed) e[95:64] = p.item.tag;
+        if (e === seen) whole = 1'b1;
+      end
+      if (!whole) total_between++;
+    end
+    if (p.item.key != null) count_events(p, chosen);
+  endfunction
+
+  // a focus result counts once for every kind of change that its window spans
+  function automatic void count_events(pending_lookup p, int chosen);
+    bit moved = 1'b0;
+    bit moved_after = 1'b0;
+    bit inserted = 1'b0;
+    bit inserted_seen = 1'b0;
+    bit deleted = 1'b0;
+    bit deleted_seen = 1'b0;
+    pool_key key = p.item.key;
+    focus_results++;
+    foreach (key.event_version[i]) begin
+      automatic int v = key.event_version[i];
+      if (v > p.lo && v <= p.hi) begin
+        case (key.event_kind[i])
+          "m": begin
+            moved = 1'b1;
+            if (chosen >= 2 * v - 1) moved_after = 1'b1;
+          end
+          "i": begin
+            inserted = 1'b1;
+            if (chosen >= 2 * v) inserted_seen = 1'b1;
+          end
+          default: begin
+            deleted = 1'b1;
+            if (chosen >= 2 * v) deleted_seen = 1'b1;
+          end
+        endcase
+      end
+    end
+    focus_moved += int'(moved);
+    focus_moved_after += int'(moved_after);
+    focus_inserted += int'(inserted);
+    focus_inserted_seen += int'(inserted_seen);
+    focus_deleted += int'(deleted);
+    focus_deleted_seen += int'(deleted_seen);
   endfunction
 
   always @(posedge clk) begin
@@ -513,14 +637,14 @@ module ila_top_tb;
       if (outstanding.size() < OutstandingLimit && !lookup_tready) begin
         if (cmds_in_progress == 0)
           $fatal(1, "%s: lookup_tready low with %0d outstanding and no command in progress", where(0), outstanding.size());
-        if (now - last_write_slot < WRITE_SPACING)
-          $fatal(1, "%s: entry write cycles %0d and %0d closer than %0d", where(0), last_write_slot, now, WRITE_SPACING);
+        if (now - last_write_slot < WriteSpacing)
+          $fatal(1, "%s: entry write cycles %0d and %0d closer than %0d", where(0), last_write_slot, now, WriteSpacing);
         last_write_slot = now;
       end
 
       // result timing
       if (outstanding.size() != 0) begin
-        automatic int due = outstanding[0].accepted + LOOKUP_LATENCY;
+        automatic int due = outstanding[0].accepted + LookupLatency;
         if (last_result_move + 1 > due) due = last_result_move + 1;
         if (now < due && result_tvalid)
           $fatal(1, "%s: result offered in cycle %0d, due in cycle %0d", where(outstanding[0].item.line), now, due);
@@ -543,9 +667,13 @@ module ila_top_tb;
         automatic int latency = now - p.accepted;
         check_result(p, result_tdata);
         last_result_move = now;
+        if (latency == LookupLatency) total_on_time++;
+        else total_after_stall++;
+        if (latency > latency_longest) latency_longest = latency;
         if (p.in_window) begin
           window_results++;
           if (latency > window_latency_max) window_latency_max = latency;
+          if (latency < window_latency_min) window_latency_min = latency;
         end
         if (p.after_stall) begin
           stall_results++;
@@ -563,6 +691,9 @@ module ila_top_tb;
         p.accepted = now;
         p.lo = cpl_offered;
         p.hi = hdr_count;
+        if (p.item.key != null && (p.lo < p.item.key.first || p.hi > p.item.key.last))
+          $fatal(1, "%s: focus key of command %0d taken at versions %0d to %0d, its results are known for %0d to %0d only",
+                 where(0), p.item.key.command, p.lo, p.hi, p.item.key.first, p.item.key.last);
         p.in_window = measuring;
         p.after_stall = stall_mode && now > stall_end;
         outstanding.push_back(p);
@@ -589,18 +720,18 @@ module ila_top_tb;
         cmds_in_progress--;
         cpl_counted = 1'b0;
         total_completions++;
-        if (cpl_tdata[7:4] != 4'(ST_OK)) total_refused++;
+        if (cpl_tdata[7:4] != StatusOk) total_refused++;
         last_cpl_move = now;
-        if (cpl_tdata[7:4] == 4'(ST_OK)) begin
-          if (cpl_tdata[3:0] == 4'(OP_INSERT)) occupancy += int'(cpl_tdata[47:32]);
-          if (cpl_tdata[3:0] == 4'(OP_DELETE)) occupancy -= int'(cpl_tdata[47:32]);
+        if (cpl_tdata[7:4] == StatusOk) begin
+          if (cpl_tdata[3:0] == OpInsert) occupancy += int'(cpl_tdata[47:32]);
+          if (cpl_tdata[3:0] == OpDelete) occupancy -= int'(cpl_tdata[47:32]);
         end
         if (measuring) begin
           window_cmds_done++;
           window_last_cpl = now;
-          if (cpl_tdata[7:4] == 4'(ST_OK)) window_ok++;
+          if (cpl_tdata[7:4] == StatusOk) window_ok++;
           else window_refused++;
-          if (cpl_tdata[7:4] == 4'(ST_OK) && cpl_tdata[3:0] == 4'(OP_INSERT))
+          if (cpl_tdata[7:4] == StatusOk && cpl_tdata[3:0] == OpInsert)
             window_writes += int'(cpl_tdata[47:32]) + int'(cpl_tdata[63:48]);
         end
       end
@@ -712,6 +843,7 @@ module ila_top_tb;
     window_offer_cycles = 0;
     window_accepts = 0;
     window_latency_max = 0;
+    window_latency_min = 1 << 30;
     window_results = 0;
     window_ok = 0;
     window_refused = 0;
@@ -730,7 +862,8 @@ module ila_top_tb;
     if (window_results != 0) begin
       automatic real rate = window_offer_cycles == 0 ? 0.0 : real'(window_accepts) / real'(window_offer_cycles);
       $display("measure lookup_rate %0.4f target %0.4f (make test-%s)", rate, LookupRateTarget, test_name);
-      $display("measure latency_max %0d target %0d (make test-%s)", window_latency_max, LatencyTarget, test_name);
+      $display("measure latency min %0d max %0d target %0d (make test-%s)", window_latency_min, window_latency_max,
+               LatencyTarget, test_name);
       if (window_offer_cycles == 0 || rate < LookupRateTarget) missed = 1'b1;
       if (window_latency_max > LatencyTarget) missed = 1'b1;
     end
@@ -774,6 +907,7 @@ module ila_top_tb;
     occupancy = 0;
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
+    focus_on = 1'b0;
   endfunction
 
   function automatic cmd_item make_cmd(case_record r);
@@ -795,11 +929,30 @@ module ila_top_tb;
     return a;
   endfunction
 
+  function automatic void report_stress();
+    int misses_needed = (total_results * StressMissPercentMin + 99) / 100;
+    bit missed = 1'b0;
+    $display("stress results %0d, misses %0d (at least %0d), distinct actions found %0d (at least %0d) (make test-%s)",
+             total_results, total_misses, misses_needed, winners.num(), StressWinnersMin, test_name);
+    $display("stress focus results %0d: winner moved in flight %0d (at least %0d, %0d saw a commit of the move)",
+             focus_results, focus_moved, StressMovedMin, focus_moved_after);
+    $display("stress winner inserted in flight %0d (at least %0d, %0d saw it), deleted in flight %0d (at least %0d, %0d saw it gone)",
+             focus_inserted, StressInsertedMin, focus_inserted_seen, focus_deleted, StressDeletedMin, focus_deleted_seen);
+    $display("stress results only possible between two commit changes of one command %0d (at least %0d)", total_between,
+             StressBetweenMin);
+    if (total_misses < misses_needed || winners.num() < StressWinnersMin || focus_moved < StressMovedMin ||
+        focus_inserted < StressInsertedMin || focus_deleted < StressDeletedMin || total_between < StressBetweenMin)
+      missed = 1'b1;
+    if (missed) begin
+      $display("stress below a threshold (make test-%s)", test_name);
+      targets_missed++;
+    end
+  endfunction
+
   initial begin
     static string path;
     static int seed = 1;
     static int commands = 0;
-    static int next_tag = 0;
     static int key_ids[$];
     static bit after_reset = 1'b0;
     static bit first_lookup = 1'b0;
@@ -812,6 +965,7 @@ module ila_top_tb;
     void'($value$plusargs("name=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     always_ready = $test$plusargs("always_ready");
+    stress_check = $test$plusargs("stress");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
     void'($urandom(seed));
@@ -864,7 +1018,7 @@ module ila_top_tb;
             automatic lookup_item l = new();
             automatic pool_key k = cases.pool[key_ids[$urandom % key_ids.size()]];
             l.profile = k.profile;
-            l.tag = 32'(next_tag++);
+            l.tag = 32'(stream_tag++);
             l.fv = k.fv;
             l.step = k.step;
             l.streamed = 1'b1;
@@ -881,9 +1035,9 @@ module ila_top_tb;
           if (measuring) close_window(window_name);
           if (stall_mode) begin
             $display("measure latency_after_stall %0d target %0d over %0d results (make test-%s)", stall_latency_max,
-                     LOOKUP_LATENCY, stall_results, test_name);
-            if (stall_results == 0 || stall_latency_max != LOOKUP_LATENCY)
-              $fatal(1, "%s: latency after the stall is not %0d", where(r.line), LOOKUP_LATENCY);
+                     LookupLatency, stall_results, test_name);
+            if (stall_results == 0 || stall_latency_max != LookupLatency)
+              $fatal(1, "%s: latency after the stall is not %0d", where(r.line), LookupLatency);
             stall_mode = 1'b0;
           end
         end
@@ -912,6 +1066,7 @@ module ila_top_tb;
             end
           join_none
         end
+        REC_FOCUS: focus_on = 1'b1;
         REC_MEASURE: begin
           if (measuring) $fatal(1, "%s: measurement %s opened inside %s", where(r.line), r.name, window_name);
           window_name = r.name;
@@ -976,8 +1131,11 @@ module ila_top_tb;
              total_results, total_hits, total_open_windows, total_middles);
     $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
              total_completions, total_refused, total_registers, total_held, total_resets);
+    $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
+             total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
+    if (stress_check) report_stress();
     if (targets_missed != 0)
-      $fatal(1, "%s: every check passed, but %0d measurement windows missed a target", test_name, targets_missed);
+      $fatal(1, "%s: every check passed, but %0d measurements missed a target or threshold", test_name, targets_missed);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -1,5 +1,5 @@
-TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset churn \
-	disabled_region
+TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset \
+	churn_s1 churn_s2 churn_s3 stress disabled_region
 TOP_TESTS := $(addprefix top_,$(TOP_CASES))
 TESTS += $(TOP_TESTS)
 
@@ -19,12 +19,18 @@ TOP_SEED_r5_write := 17
 TOP_SEED_reset := 18
 TOP_SEED_stall := 19
 TOP_SEED_write_offset := 20
-TOP_SEED_churn := 21
+TOP_SEED_churn_s1 := 21
+TOP_SEED_churn_s2 := 23
+TOP_SEED_churn_s3 := 24
+TOP_SEED_stress := 25
 TOP_SEED_disabled_region := 22
 
 # measuring tests run with every ready held high
 TOP_ARGS_stall := +always_ready
-TOP_ARGS_churn := +always_ready
+TOP_ARGS_churn_s1 := +always_ready
+TOP_ARGS_churn_s2 := +always_ready
+TOP_ARGS_churn_s3 := +always_ready
+TOP_ARGS_stress := +stress
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
@@ -37,7 +43,22 @@ $(addprefix test-,$(TOP_TESTS)): test-top_%: $(TOP_SIM)
 	$(PYTHON) $(TOP_GEN) $* -o $(TOP_DIR)/top_$*.case > $(TOP_DIR)/top_$*.rules
 	@$(TOP_SIM) +case=$(TOP_DIR)/top_$*.case +name=top_$* +seed=$(TOP_SEED_$*) $(TOP_ARGS_$*) \
 		+verilator+seed+$(TOP_SEED_$*) +verilator+rand+reset+2 > $(TOP_DIR)/top_$*.log 2>&1; \
-		status=$$?; grep '^measure' $(TOP_DIR)/top_$*.log; \
+		status=$$?; grep -h '^rules where' $(TOP_DIR)/top_$*.case.counts; grep '^\(measure\|stress\)' $(TOP_DIR)/top_$*.log; \
 		if [ $$status -ne 0 ] || ! grep -qx 'PASS top_$*' $(TOP_DIR)/top_$*.log; then \
 			tail -n 20 $(TOP_DIR)/top_$*.log; echo "FAIL top_$*"; exit 1; fi
 	@echo "PASS top_$*"
+
+# the three measured churn seeds
+.PHONY: test-top_churn
+test-top_churn: test-top_churn_s1 test-top_churn_s2 test-top_churn_s3
+
+# the testbench under every lint warning, with its waivers in ila_top_tb.vlt
+.PHONY: lint-top-tb
+lint: lint-top-tb
+lint-top-tb:
+	@mkdir -p $(TOP_DIR)
+	@$(VERILATOR) --lint-only -Wall --timing --timescale 1ps/1ps --top-module ila_top_tb flow/lint_waivers.vlt \
+		dv/top/ila_top_tb.vlt -f $(RTL_F) -f $(MODEL_F) dv/top/ila_case_pkg.sv dv/top/ila_top_tb.sv \
+		> $(TOP_DIR)/lint.log 2>&1 || { cat $(TOP_DIR)/lint.log; exit 1; }
+	@if grep -q '%Warning\|%Error' $(TOP_DIR)/lint.log; then cat $(TOP_DIR)/lint.log; exit 1; fi
+	@echo "lint verilator testbench: clean"

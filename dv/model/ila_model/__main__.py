@@ -43,7 +43,7 @@ def main(argv=None):
 
     report = scenario.counts()
     status = 0
-    if args.case == "churn":
+    if hasattr(scenario, "churn"):
         churn, worse = cases.churn_report(scenario)
         report += churn
         if worse:

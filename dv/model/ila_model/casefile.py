@@ -31,12 +31,14 @@ class Tracker:
     partly committed, and the last holds from that version on.
     """
 
-    def __init__(self, device, profile, fields, tag=0):
+    def __init__(self, device, profile, fields, tag=0, compact=False):
         self.profile = profile
         self.fields = fields
         self.tag = tag
         self.steps = []
         self.streamed_at = None
+        # a compact tracker leaves out a command whose moves cannot change its result
+        self.compact = compact
         self.rebuild(device)
 
     def rebuild(self, device):
@@ -45,10 +47,23 @@ class Tracker:
         self.matching = {}
         if self.enabled:
             self.key = settings.key(self.fields)
+            self.values = [self.fields[source] if enabled else None
+                           for enabled, _, source in (settings.field(index) for index in range(dev.NUM_RANGES))]
             for number in device.order[self.profile]:
-                indices = device.rules[number].matching(self.key)
+                indices = self.matches(device.rules[number])
                 if indices:
                     self.matching[number] = indices
+
+    def matches(self, rule):
+        # a value outside a range of the rule rules out every entry, so skip the expansion
+        if rule.ranges is not None:
+            for value, bounds in zip(self.values, rule.ranges):
+                if value is not None and bounds is not None and not bounds[0] <= value <= bounds[1]:
+                    return []
+        return rule.matching(self.key)
+
+    def winner(self):
+        return min(self.matching) if self.enabled and self.matching else None
 
     def result(self, device, number=None):
         if not self.enabled or not self.matching:
@@ -66,7 +81,7 @@ class Tracker:
         first = min(self.matching) if self.matching else None
         inserted = outcome.inserted
         if inserted is not None and inserted.profile == self.profile:
-            indices = inserted.matching(self.key)
+            indices = self.matches(inserted)
             if indices:
                 self.matching[inserted.number] = indices
         deleted = outcome.deleted
@@ -82,6 +97,8 @@ class Tracker:
         return middle
 
     def record(self, version, result, middle=()):
+        if self.compact and self.steps and list(middle) == [result] and self.steps[-1][1] == result:
+            middle = ()
         for partial in middle:
             self.steps.append((version, partial))
         if middle or not self.steps or result != self.steps[-1][1]:
@@ -117,7 +134,9 @@ class CaseWriter:
         self.version = 0
         self.keys = []
         self.hits_known = True
+        self.lookups_known = True
         self.outcomes = []
+        self.focus_keys = []
         self._open_window()
 
     def _open_window(self):
@@ -157,7 +176,7 @@ class CaseWriter:
         return response
 
     def _restate(self):
-        for tracker in self.keys:
+        for tracker in self.keys + self.focus_keys:
             tracker.rebuild(self.device)
             tracker.restate(self.version, tracker.result(self.device))
 
@@ -165,6 +184,8 @@ class CaseWriter:
         self._before_register()
         if address & 0xFFC == dev.REG_HITS and not self.hits_known:
             raise ValueError("hit count is not predictable here")
+        if address & 0xFFC == dev.REG_LOOKUPS and not self.lookups_known:
+            raise ValueError("lookup count is not predictable here")
         data, response = self.device.read(address)
         self.lines.append("rd %03x %08x %x" % (address, data, response))
         return data
@@ -182,7 +203,23 @@ class CaseWriter:
         for tracker in self.window_lookups + self.keys:
             middle = tracker.update(self.device, outcome)
             tracker.record(self.version, tracker.result(self.device), middle)
+        self._follow(outcome)
         return outcome
+
+    def _follow(self, outcome):
+        """Update the focus keys and note the commands that change their winning rule."""
+        for tracker in self.focus_keys:
+            before = tracker.winner()
+            middle = tracker.update(self.device, outcome)
+            after = tracker.winner()
+            tracker.record(self.version, tracker.result(self.device), middle)
+            if outcome.inserted is not None and after == outcome.inserted.number:
+                tracker.events.append("i%d" % self.version)
+            if outcome.deleted is not None and before == outcome.deleted.number:
+                tracker.events.append("d%d" % self.version)
+            if before is not None and before in outcome.moved:
+                tracker.events.append("m%d" % self.version)
+        self.focus_keys = [t for t in self.focus_keys if t.last > self.version]
 
     def skewed(self, kind, offset, beats, address, data, strobe=0xF):
         """Command and profile write placed a fixed number of cycles apart."""
@@ -252,6 +289,29 @@ class CaseWriter:
                           "key %d %x %s %s" % (n, t.profile, fv_hex(t.fields), t.render(0)))
         return number
 
+    def focus_key(self, profile, fields, command, after):
+        """Key that the testbench offers while the command of that version is in flight.
+
+        Its results are known from the current version up to `after` versions past the command.
+        """
+        tracker = Tracker(self.device, profile, fields, compact=True)
+        tracker.record(self.version, tracker.result(self.device))
+        tracker.first = self.version
+        tracker.last = command + after
+        tracker.events = []
+        self.focus_keys.append(tracker)
+        self.lines.append(lambda t=tracker, c=command: "fkey %d %d %d %x %s %s%s" % (
+            c, t.first, t.last, t.profile, fv_hex(t.fields), t.render(t.first),
+            "".join(" " + e for e in t.events)))
+        return tracker
+
+    def focus(self):
+        """Lookups on the focus keys of the commands in flight, until the commands are done."""
+        self._before_traffic()
+        self.lines.append("focus")
+        self.hits_known = False
+        self.lookups_known = False
+
     def stream(self, count):
         if not self.keys:
             raise ValueError("stream without pool keys")
@@ -294,8 +354,11 @@ class CaseWriter:
 
     def reset(self, cycles):
         """Reset in mid traffic; the reset state is a version of its own."""
+        if self.focus_keys:
+            raise ValueError("reset while focus keys are followed")
         self.lines.append("reset %d" % cycles)
         self.device.reset()
+        self.lookups_known = True
         self.version += 1
         self.hits_known = True
         for tracker in self.keys:

@@ -696,79 +696,245 @@ def case_write_offset(seed=SEED_WRITE_OFFSET):
     return s
 
 
-# churn workload
+# churn workload and the churn stress
 
-def churn_parameters():
-    with open(os.path.join(CASES_DIR, "churn.json")) as handle:
+# a focus key is followed from this many versions before its command to this many after it
+FOCUS_AHEAD = 8
+FOCUS_AFTER = 32
+
+
+def load_parameters(name):
+    with open(os.path.join(CASES_DIR, name + ".json")) as handle:
         return json.load(handle)
 
 
-def case_churn(seed=None):
-    params = churn_parameters()
-    seed = params["seed"] if seed is None else seed
-    s = Scenario("churn workload around %d entries" % params["target_entries"], seed)
-    w = s.writer
-    rng = s.rng
+def churn_parameters():
+    return load_parameters("churn")
+
+
+def churn_layout(params):
     mode = params["mode"]
-    first, last = params["region_banks"]
-    s.setup(0, first, last, [(mode, 0), (mode, 1), None],
-            {0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(1, 0), 3: encoded(1, 1)})
+    fields = [(mode, 0), (mode, 1), None]
+    selects = {0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(1, 0), 3: encoded(1, 1)}
+    return fields, selects
+
+
+def clipped(low, high):
+    return max(0, low), min(65535, high)
+
+
+class Planner:
+    """Runs the churn on a model of its own, so that the keys of a command are known before it.
+
+    The case writer replays the planned commands and follows each command's focus keys from a few
+    versions ahead of it.
+    """
+
+    def __init__(self, params, seed):
+        self.params = params
+        self.rng = random.Random(seed)
+        self.device = dev.Device()
+        fields, selects = churn_layout(params)
+        self.device.write(prf(0, dev.PRF_RANGE), range_register(fields))
+        for offset, value in zip(dev.PRF_KEY_SEL, select_registers(selects)):
+            self.device.write(prf(0, offset), value)
+        first, last = params["region_banks"]
+        self.device.write(prf(0, dev.PRF_CTRL), ctrl_value(first, last))
+        self.low, self.high = first * dev.BANK_ENTRIES, (last + 1) * dev.BANK_ENTRIES - 1
+        self.target = params["target_entries"]
+        self.fill = []
+        self.run = []
+
+    def draw_range(self):
+        kind = self.rng.randrange(4)
+        if kind == 2:
+            start = self.rng.randrange(65536)
+            return start, min(65535, start + self.rng.randrange(self.params["short_range_max"]))
+        return random_range(self.rng, kind)
+
+    def ranges(self, number):
+        return [self.draw_range(), self.draw_range()]
+
+    def uniform(self):
+        return self.rng.randrange(65536), self.rng.randrange(65536)
+
+    def keys(self, outcome, context):
+        return [self.uniform() for _ in range(self.params["random_keys"])]
+
+    def step(self, phase):
+        device = self.device
+        if device.occupied < self.target:
+            number = self.rng.randrange(self.low, self.high + 1)
+            while number in device.rules:
+                number = self.rng.randrange(self.low, self.high + 1)
+            context = self.before_insert(number)
+            ranges = self.ranges(number)
+            action = (0xC0DE << 48) | (number << 16) | self.rng.randrange(1 << 16)
+            beats = dev.insert_beats(0, number, ranges + [(0, 0)], action)
+        else:
+            present = device.order[0]
+            number = present[self.rng.randrange(len(present))]
+            context = self.before_delete(number)
+            ranges = None
+            beats = dev.delete_beats(0, number)
+        outcome = device.command(beats)
+        keys = self.keys(outcome, context) if phase == "run" else []
+        getattr(self, phase).append((beats, number, ranges, keys, outcome))
+
+    def before_insert(self, number):
+        return None
+
+    def before_delete(self, number):
+        return None
+
+    def plan(self, commands):
+        while self.device.occupied < self.target:
+            self.step("fill")
+        for _ in range(commands):
+            self.step("run")
+        return self
+
+
+class StressPlanner(Planner):
+    """Churn whose keys fall in the rules that each command inserts, moves or deletes."""
+
+    def draw_range(self, around=None):
+        classes = self.params["classes"]
+        kind = self.rng.choices(list(classes), weights=list(classes.values()))[0]
+        width = {"single": 1, "short": self.params["short_range_max"], "medium": self.params["medium_range_max"],
+                 "arbitrary": 65536, "full": 65536}[kind]
+        if kind == "full":
+            return 0, 65535
+        size = 1 if kind == "single" else 1 + self.rng.randrange(width)
+        if around is None:
+            if kind == "arbitrary":
+                return tuple(sorted(self.uniform()))
+            low = self.rng.randrange(65536)
+            return clipped(low, low + size - 1)
+        low = around - self.rng.randrange(size)
+        return clipped(low, low + size - 1)
+
+    def ranges(self, number):
+        # a full range goes only with a narrow one, so that no rule covers much of the key space and
+        # shadows the rules above it
+        shadow = self.shadow
+        while True:
+            ranges = [self.draw_range(shadow[f] if shadow else None) for f in range(2)]
+            widths = sorted(high - low + 1 for low, high in ranges)
+            if widths[1] < 65536 or widths[0] <= self.params["medium_range_max"]:
+                return ranges
+
+    def covered(self, point, number):
+        """A present rule below `number` whose ranges hold the point."""
+        for other in self.device.order[0]:
+            if other >= number:
+                return False
+            bounds = self.device.rules[other].ranges
+            if bounds[0][0] <= point[0] <= bounds[0][1] and bounds[1][0] <= point[1] <= bounds[1][1]:
+                return True
+        return False
+
+    def inside(self, number, tries=12):
+        """A point of the rule's ranges where it wins if one is found, else any point of them."""
+        bounds = self.device.rules[number].ranges
+        point = None
+        for _ in range(tries):
+            point = tuple(self.rng.randint(*bounds[f]) for f in range(2))
+            if not self.covered(point, number):
+                break
+        return point
+
+    def neighbours(self, number):
+        order = self.device.order[0]
+        index = order.index(number)
+        return [order[i] for i in (index - 1, index + 1) if 0 <= i < len(order)]
+
+    def before_insert(self, number):
+        order = self.device.order[0]
+        above = [n for n in order if n > number]
+        self.shadow = None
+        if above and self.rng.random() < self.params["shadow_odds"]:
+            # the new rule takes a point where the next rule wins, and that rule is first on the upward chain
+            self.shadow = self.inside(above[0])
+        return {"shadow": self.shadow}
+
+    def before_delete(self, number):
+        return {"keys": [self.inside(number) for _ in range(self.params["rule_keys"])],
+                "neighbours": [self.inside(n) for n in self.neighbours(number)]}
+
+    def keys(self, outcome, context):
+        out = [self.uniform() for _ in range(self.params["random_keys"])]
+        if outcome.deleted is not None:
+            return out + context["keys"] + context["neighbours"]
+        if outcome.inserted is None:
+            return out
+        number = outcome.inserted.number
+        out += [self.inside(number) for _ in range(self.params["rule_keys"])]
+        if context["shadow"]:
+            out.append(context["shadow"])
+        bounds = outcome.inserted.ranges
+        field = self.rng.randrange(2)
+        edges = [v for v in (bounds[field][0] - 1, bounds[field][1] + 1) if 0 <= v <= 65535]
+        if edges:
+            point = list(self.inside(number))
+            point[field] = self.rng.choice(edges)
+            out.append(tuple(point))
+        moved = sorted(outcome.moved, key=lambda n: abs(n - number))
+        chosen = moved[:1] + self.rng.sample(moved[1:], max(0, min(len(moved) - 1, self.params["moved_keys"] - 1)))
+        out += [self.inside(n) for n in chosen]
+        out += [self.inside(n) for n in self.neighbours(number) if n not in chosen]
+        return out
+
+
+def replay(s, planner, measured):
+    """Write the planned churn, with the focus keys of each command followed around it."""
+    w = s.writer
+    fields, selects = churn_layout(planner.params)
+    first, last = planner.params["region_banks"]
+    s.setup(0, first, last, fields, selects)
     w.sync()
-    low, high = first * dev.BANK_ENTRIES, (last + 1) * dev.BANK_ENTRIES - 1
-    target = params["target_entries"]
     s.churn = {"fill": [], "run": []}
-
-    def draw():
-        def one():
-            kind = rng.randrange(4)
-            if kind == 2:
-                start = rng.randrange(65536)
-                return start, min(65535, start + rng.randrange(params["short_range_max"]))
-            return random_range(rng, kind)
-        return [one(), one()]
-
-    def insert(phase):
-        absent = rng.randrange(low, high + 1)
-        while absent in w.device.rules:
-            absent = rng.randrange(low, high + 1)
-        ranges = draw()
-        outcome = s.insert(0, absent, ranges, action=(0xC0DE << 48) | (absent << 16) | rng.randrange(1 << 16))
-        s.churn[phase].append((absent, ranges, outcome))
-
-    for _ in range(params["pool_keys"]):
-        w.key(0, field_vector({0: rng.randrange(65536), 1: rng.randrange(65536)}))
-
-    w.comment("fill to %d entries" % target)
-    while w.device.occupied < target:
-        insert("fill")
+    w.comment("fill to %d entries" % planner.target)
+    for beats, number, ranges, _, _ in planner.fill:
+        s.churn["fill"].append((number, ranges, w.cmd(beats)))
     w.sync()
     w.rd(dev.REG_STATUS)
 
-    w.comment("churn of %d commands" % params["commands"])
-    estimate = 0
-    plan = []
-    w.measure("churn")
-    w.stream(1)
-    stream_at = len(w.lines) - 1
-    for _ in range(params["commands"]):
-        if w.device.occupied < target:
-            insert("run")
-            outcome = s.churn["run"][-1][2]
-            estimate += 16 * (((outcome.beat >> 32) & 0xFFFF) + outcome.moves) + 40
-        else:
-            present = w.device.order[0]
-            victim = present[rng.randrange(len(present))]
-            outcome = s.delete(0, victim)
-            estimate += 40
-        plan.append(outcome)
-    # offer lookups for about as long as the commands run
-    w.lines[stream_at] = "stream %d" % estimate
-    w.device.lookups += estimate - 1
-    w.window_streams += estimate - 1
+    w.comment("churn of %d commands" % len(planner.run))
+    if measured:
+        w.measure("churn")
+    w.focus()
+    base = w.version
+    ready = 0
+    for beats, number, ranges, _, planned in planner.run:
+        while ready < len(planner.run) and base + ready + 1 - FOCUS_AHEAD <= w.version:
+            for point in planner.run[ready][3]:
+                w.focus_key(0, field_vector({0: point[0], 1: point[1]}), base + ready + 1, FOCUS_AFTER)
+            ready += 1
+        outcome = w.cmd(beats)
+        if outcome.beat != planned.beat:
+            raise AssertionError("the replay of command %d differs from its plan" % w.version)
+        if ranges is not None:
+            s.churn["run"].append((number, ranges, outcome))
+    w.focus_keys = []
     w.sync()
-    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES, dev.REG_LOOKUPS):
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
         w.rd(address)
     return s
+
+
+def case_churn(seed=None, index=0):
+    params = churn_parameters()
+    seed = params["seeds"][index] if seed is None else seed
+    s = Scenario("churn workload around %d entries, seed %d" % (params["target_entries"], seed), seed)
+    return replay(s, Planner(params, seed).plan(params["commands"]), measured=True)
+
+
+def case_stress(seed=None):
+    params = load_parameters("stress")
+    seed = params["seed"] if seed is None else seed
+    s = Scenario("churn stress with lookups on the rules that each command changes", seed)
+    return replay(s, StressPlanner(params, seed).plan(params["commands"]), measured=False)
 
 
 def churn_report(s):
@@ -814,42 +980,9 @@ def placement_line(inserts):
 def placement_cost(commands, seed=None):
     """Entry writes per insert of the churn workload, from the model alone."""
     params = churn_parameters()
-    rng = random.Random(params["seed"] if seed is None else seed)
-    device = dev.Device()
-    first, last = params["region_banks"]
-    mode = params["mode"]
-    device.write(prf(0, dev.PRF_RANGE), range_register([(mode, 0), (mode, 1), None]))
-    selects = select_registers({0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(1, 0), 3: encoded(1, 1)})
-    for offset, value in zip(dev.PRF_KEY_SEL, selects):
-        device.write(prf(0, offset), value)
-    device.write(prf(0, dev.PRF_CTRL), ctrl_value(first, last))
-    low, high = first * dev.BANK_ENTRIES, (last + 1) * dev.BANK_ENTRIES - 1
-
-    def draw():
-        kind = rng.randrange(4)
-        if kind == 2:
-            start = rng.randrange(65536)
-            return start, min(65535, start + rng.randrange(params["short_range_max"]))
-        return random_range(rng, kind)
-
-    def insert():
-        number = rng.randrange(low, high + 1)
-        while number in device.rules:
-            number = rng.randrange(low, high + 1)
-        return device.command(dev.insert_beats(0, number, [draw(), draw(), (0, 0)], 1))
-
-    while device.occupied < params["target_entries"]:
-        insert()
-    inserts = []
-    for _ in range(commands):
-        if device.occupied < params["target_entries"]:
-            outcome = insert()
-            if outcome.status == dev.ST_OK:
-                inserts.append(outcome)
-        else:
-            order = device.order[0]
-            device.command(dev.delete_beats(0, order[rng.randrange(len(order))]))
-    return placement_line(inserts)
+    planner = Planner(dict(params, random_keys=0), params["seeds"][0] if seed is None else seed)
+    planner.plan(commands)
+    return placement_line([o for _, _, ranges, _, o in planner.run if ranges is not None and o.status == dev.ST_OK])
 
 
 # a disabled profile owns no bank, whatever its region register says
@@ -897,6 +1030,9 @@ CASES = {
     "reset": case_reset,
     "stall": case_stall,
     "write_offset": case_write_offset,
-    "churn": case_churn,
+    "churn_s1": lambda seed=None: case_churn(seed, 0),
+    "churn_s2": lambda seed=None: case_churn(seed, 1),
+    "churn_s3": lambda seed=None: case_churn(seed, 2),
+    "stress": case_stress,
     "disabled_region": case_disabled_region,
 }

@@ -159,6 +159,8 @@ class Rule:
         self.counts = counts
         self.base = 0
         self.rotation = 0
+        # bounds of each enabled range field, None for a disabled one
+        self.ranges = None
 
     @property
     def count(self):
@@ -411,6 +413,7 @@ class Device:
 
         rule = Rule(number, profile, self.entries(profile, field_strings, value, care),
                     beats[1] & ((1 << 64) - 1), counts)
+        rule.ranges = [ranges[index] if settings.field(index)[0] else None for index in range(NUM_RANGES)]
         moved, moves = self.place(profile, rule)
         outcome = done(ST_OK, total, moves, counts)
         outcome.inserted = rule
