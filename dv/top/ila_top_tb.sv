@@ -179,7 +179,7 @@ module ila_top_tb;
   int            total_between;
   int            focus_results;
   int            focus_moved;
-  int            focus_moved_after;
+  int            focus_moved_seen;
   int            focus_inserted;
   int            focus_inserted_seen;
   int            focus_deleted;
@@ -554,13 +554,14 @@ module ila_top_tb;
       end
       if (!whole) total_between++;
     end
-    if (p.item.key != null) count_events(p, chosen);
+    if (p.item.key != null) count_events(p, seen);
   endfunction
 
-  // a focus result counts once for every kind of change that its window spans
-  function automatic void count_events(pending_lookup p, int chosen);
+  // a focus result counts once for every kind of change that its window spans, and apart once more
+  // when it differs from the key's result before that change
+  function automatic void count_events(pending_lookup p, logic [127:0] seen);
     bit moved = 1'b0;
-    bit moved_after = 1'b0;
+    bit moved_seen = 1'b0;
     bit inserted = 1'b0;
     bit inserted_seen = 1'b0;
     bit deleted = 1'b0;
@@ -570,24 +571,28 @@ module ila_top_tb;
     foreach (key.event_version[i]) begin
       automatic int v = key.event_version[i];
       if (v > p.lo && v <= p.hi) begin
+        automatic logic [127:0] earlier = key.step.at(v - 1);
+        automatic bit changed;
+        earlier[95:64] = p.item.tag;
+        changed = earlier !== seen;
         case (key.event_kind[i])
           "m": begin
             moved = 1'b1;
-            if (chosen >= 2 * v - 1) moved_after = 1'b1;
+            moved_seen |= changed;
           end
           "i": begin
             inserted = 1'b1;
-            if (chosen >= 2 * v) inserted_seen = 1'b1;
+            inserted_seen |= changed;
           end
           default: begin
             deleted = 1'b1;
-            if (chosen >= 2 * v) deleted_seen = 1'b1;
+            deleted_seen |= changed;
           end
         endcase
       end
     end
     focus_moved += int'(moved);
-    focus_moved_after += int'(moved_after);
+    focus_moved_seen += int'(moved_seen);
     focus_inserted += int'(inserted);
     focus_inserted_seen += int'(inserted_seen);
     focus_deleted += int'(deleted);
@@ -934,10 +939,13 @@ module ila_top_tb;
     bit missed = 1'b0;
     $display("stress results %0d, misses %0d (at least %0d), distinct actions found %0d (at least %0d) (make test-%s)",
              total_results, total_misses, misses_needed, winners.num(), StressWinnersMin, test_name);
-    $display("stress focus results %0d: winner moved in flight %0d (at least %0d, %0d saw a commit of the move)",
-             focus_results, focus_moved, StressMovedMin, focus_moved_after);
-    $display("stress winner inserted in flight %0d (at least %0d, %0d saw it), deleted in flight %0d (at least %0d, %0d saw it gone)",
-             focus_inserted, StressInsertedMin, focus_inserted_seen, focus_deleted, StressDeletedMin, focus_deleted_seen);
+    $display("stress focus results %0d, each counted for a change of its key's winner in flight and apart when it differs from before the change",
+             focus_results);
+    $display("stress winner moved in flight %0d (at least %0d), %0d differ", focus_moved, StressMovedMin, focus_moved_seen);
+    $display("stress winner inserted in flight %0d (at least %0d), %0d differ", focus_inserted, StressInsertedMin,
+             focus_inserted_seen);
+    $display("stress winner deleted in flight %0d (at least %0d), %0d differ", focus_deleted, StressDeletedMin,
+             focus_deleted_seen);
     $display("stress results only possible between two commit changes of one command %0d (at least %0d)", total_between,
              StressBetweenMin);
     if (total_misses < misses_needed || winners.num() < StressWinnersMin || focus_moved < StressMovedMin ||
@@ -1134,6 +1142,7 @@ module ila_top_tb;
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();
+    $display("measure simulated %0d cycles (make test-%s)", now, test_name);
     if (targets_missed != 0)
       $fatal(1, "%s: every check passed, but %0d measurements missed a target or threshold", test_name, targets_missed);
     $display("PASS %s", test_name);
