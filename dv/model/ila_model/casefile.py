@@ -37,7 +37,7 @@ class Tracker:
         self.tag = tag
         self.steps = []
         self.streamed_at = None
-        # a compact tracker leaves out a command whose moves cannot change its result
+        # a compact tracker writes no step for a command whose moves leave its result as it was
         self.compact = compact
         self.rebuild(device)
 
