@@ -15,9 +15,9 @@ churns the table. Each range is drawn with weights 3 for a single value, 3 for
 at most 64 values, 2 for at most 1,024 values, 1 for an arbitrary range and 1
 for the full range. A full range is only taken with at most 1,024 values in
 the other field, so no rule is a catch-all and few rules cover a large part of
-the key space. About a third of the inserts take a point at
-which the next rule above them wins, so that a lookup can tell that rule's
-moved copy from the state after the insert.
+the key space. About a third of the inserts cover a point of the
+next rule above them, drawn where that rule wins if one is found, so that a
+lookup can tell that rule's moved copy from the state after the insert.
 
 The case generator runs the churn on the model before writing the case, so the
 keys of every command are known ahead of it. A command brings keys inside the
