@@ -13,6 +13,7 @@ package ila_case_pkg;
     REC_MEASURE,
     REC_SKEW,
     REC_STALL,
+    REC_HOLD,
     REC_END
   } rec_kind_e;
 
@@ -288,6 +289,12 @@ package ila_case_pkg;
             if (tokens.size() != 2) fail("stall takes one field");
             r.kind = REC_STALL;
             r.count = dec(tokens, 1);
+          end
+          "hold": begin
+            if (tokens.size() != 2) fail("hold takes one field");
+            r.kind = REC_HOLD;
+            r.count = dec(tokens, 1);
+            if (r.count < 0) fail("hold needs a count of zero or more");
           end
           "end": begin
             r.kind = REC_END;

@@ -133,6 +133,7 @@ module ila_top_tb;
   bit            stall_mode;
   int            stall_end;
   bit            skew_cpl_hold;
+  int            cpl_hold_end;
   bit            reset_probe;
 
   // run totals
@@ -402,7 +403,8 @@ module ila_top_tb;
         skew_cpl_hold = 1'b0;
         cpl_tready <= 1'b1;
       end else cpl_tready <= cpl_tvalid;
-    end else cpl_tready <= pick_ready(1);
+    end else if (now < cpl_hold_end) cpl_tready <= 1'b0;
+    else cpl_tready <= pick_ready(1);
 
     bready <= in_reset || writes.size() == 0 || writes[0].gate >= 0 || writes[0].after_cpl ? 1'b1 : pick_ready(2);
     rready <= in_reset ? 1'b1 : pick_ready(3);
@@ -774,6 +776,7 @@ module ila_top_tb;
     occupancy = 0;
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
+    cpl_hold_end = 0;
   endfunction
 
   function automatic cmd_item make_cmd(case_record r);
@@ -959,6 +962,7 @@ module ila_top_tb;
           stall_results = 0;
           stall_latency_max = 0;
         end
+        REC_HOLD: cpl_hold_end = now + r.count;
         REC_END: begin
           wait_drained();
           if (measuring) $fatal(1, "%s: measurement %s not closed by a sync", where(r.line), window_name);

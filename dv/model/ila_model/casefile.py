@@ -292,6 +292,10 @@ class CaseWriter:
     def stall(self, cycles):
         self.lines.append("stall %d" % cycles)
 
+    def hold(self, cycles):
+        """Completion port held not ready from here for a number of cycles."""
+        self.lines.append("hold %d" % cycles)
+
     def reset(self, cycles):
         """Reset in mid traffic; the reset state is a version of its own."""
         self.lines.append("reset %d" % cycles)
