@@ -117,6 +117,8 @@ class OverlapScenario(Scenario):
     def remove(self, profile, number, status=dev.ST_OK):
         outcome = self.delete(profile, number)
         self.expect(outcome.status, status, "delete of rule %d" % number)
+        if status == dev.ST_OK:
+            self.specs.pop(number)
         return outcome
 
     def block(self, number):
@@ -290,25 +292,28 @@ def case_overlap_o3(seed=SEED_OVERLAP_O3):
             if low <= spec.count <= high:
                 return spec
 
-    present = [Spec(0, 700, shaped(12)), Spec(1, 2100, shaped(900)), Spec(1, 3900, shaped(900, 3)),
+    bigs = [large(0, 1000, 300, 600), large(1, 3000, 180, 220), large(2, 5500, 300, 600),
+            large(3, 7000, 300, 600)]
+    # rule 900 wins over part of rule 1000 until its delete, which is queued behind the insert of 1000
+    shadow = Spec(0, 900, [(low, min(high, low + 3000)) for low, high in bigs[0].ranges], group=1000)
+    present = [Spec(0, 700, shaped(12)), shadow, Spec(1, 2100, shaped(900)), Spec(1, 3900, shaped(900, 3)),
                Spec(2, 5000, shaped(10)), Spec(3, 6500, shaped(20))]
     for spec in present:
         s.add(spec)
     w.sync()
     if w.device.free(1) != 248:
         raise AssertionError("profile 1 has %d entries free" % w.device.free(1))
-
-    bigs = [large(0, 1000, 300, 600), large(1, 3000, 180, 220), large(2, 5500, 300, 600),
-            large(3, 7000, 300, 600)]
     small = [Spec(0, 1500, shaped(9, 3)), Spec(1, 3100, shaped(10, 5)), Spec(2, 5700, shaped(7, 3)),
              Spec(3, 7100, shaped(5, 3))]
     s.keys(present, limit=30)
+    s.keys([shadow], limit=None)
     s.keys(bigs, limit=30)
     s.keys(small, limit=None)
 
     outcomes = []
-    w.comment("EXISTS of the rule in writing and of an older rule")
+    w.comment("a delete that uncovers part of the rule in writing, EXISTS of that rule and of an older one")
     outcomes.append(s.add(bigs[0]))
+    outcomes.append(s.remove(0, 900))
     outcomes.append(s.add(Spec(0, 1000, shaped(4)), dev.ST_EXISTS))
     outcomes.append(s.add(Spec(0, 700, shaped(4)), dev.ST_EXISTS))
     outcomes.append(s.add(small[0]))
