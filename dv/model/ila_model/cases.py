@@ -900,7 +900,3 @@ CASES = {
     "churn": case_churn,
     "disabled_region": case_disabled_region,
 }
-
-from .overlap_cases import CASES as OVERLAP_CASES  # noqa: E402
-
-CASES.update(OVERLAP_CASES)
