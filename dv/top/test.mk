@@ -1,5 +1,5 @@
 TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset churn \
-	disabled_region overlap_o1 overlap_o2 overlap_o3 overlap_cplfull overlap_reset
+	disabled_region
 TOP_TESTS := $(addprefix top_,$(TOP_CASES))
 TESTS += $(TOP_TESTS)
 
@@ -21,22 +21,26 @@ TOP_SEED_stall := 19
 TOP_SEED_write_offset := 20
 TOP_SEED_churn := 21
 TOP_SEED_disabled_region := 22
+
+# overlapped commands, a held completion port and reset under load, with lookups every cycle
+OVERLAP_CASES := overlap_o1 overlap_o2 overlap_o3 overlap_cplfull overlap_reset
+TOP_CASES += $(OVERLAP_CASES)
+TOP_TESTS += $(addprefix top_,$(OVERLAP_CASES))
+TESTS += $(addprefix top_,$(OVERLAP_CASES))
 TOP_SEED_overlap_o1 := 23
 TOP_SEED_overlap_o2 := 24
 TOP_SEED_overlap_o3 := 25
 TOP_SEED_overlap_cplfull := 26
 TOP_SEED_overlap_reset := 27
-
-# measuring tests run with every ready held high
-TOP_ARGS_stall := +always_ready
-TOP_ARGS_churn := +always_ready
-
-# lookups every cycle and commands back to back
 TOP_ARGS_overlap_o1 := +always_ready
 TOP_ARGS_overlap_o2 := +always_ready
 TOP_ARGS_overlap_o3 := +always_ready
 TOP_ARGS_overlap_cplfull := +always_ready
 TOP_ARGS_overlap_reset := +always_ready
+
+# measuring tests run with every ready held high
+TOP_ARGS_stall := +always_ready
+TOP_ARGS_churn := +always_ready
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
