@@ -774,9 +774,9 @@ module ila_top_tb;
     last_result_move = -1000;
     last_write_slot = -1000;
     occupancy = 0;
+    cpl_hold_end = 0;
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
-    cpl_hold_end = 0;
   endfunction
 
   function automatic cmd_item make_cmd(case_record r);
