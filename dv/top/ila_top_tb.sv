@@ -157,6 +157,7 @@ module ila_top_tb;
   bit            stall_mode;
   int            stall_end;
   bit            skew_cpl_hold;
+  int            cpl_hold_end;
   bit            reset_probe;
 
   // run totals
@@ -444,7 +445,8 @@ module ila_top_tb;
         skew_cpl_hold = 1'b0;
         cpl_tready <= 1'b1;
       end else cpl_tready <= cpl_tvalid;
-    end else cpl_tready <= pick_ready(1);
+    end else if (now < cpl_hold_end) cpl_tready <= 1'b0;
+    else cpl_tready <= pick_ready(1);
 
     bready <= in_reset || writes.size() == 0 || writes[0].gate >= 0 || writes[0].after_cpl ? 1'b1 : pick_ready(2);
     rready <= in_reset ? 1'b1 : pick_ready(3);
@@ -910,6 +912,7 @@ module ila_top_tb;
     last_result_move = -1000;
     last_write_slot = -1000;
     occupancy = 0;
+    cpl_hold_end = 0;
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
     focus_on = 1'b0;
@@ -1122,6 +1125,7 @@ module ila_top_tb;
           stall_results = 0;
           stall_latency_max = 0;
         end
+        REC_HOLD: cpl_hold_end = now + r.count;
         REC_END: begin
           wait_drained();
           if (measuring) $fatal(1, "%s: measurement %s not closed by a sync", where(r.line), window_name);

@@ -25,6 +25,22 @@ TOP_SEED_churn_s3 := 24
 TOP_SEED_stress := 25
 TOP_SEED_disabled_region := 22
 
+# overlapped commands, a held completion port and reset under load, with lookups every cycle
+OVERLAP_CASES := overlap_o1 overlap_o2 overlap_o3 overlap_cplfull overlap_reset
+TOP_CASES += $(OVERLAP_CASES)
+TOP_TESTS += $(addprefix top_,$(OVERLAP_CASES))
+TESTS += $(addprefix top_,$(OVERLAP_CASES))
+TOP_SEED_overlap_o1 := 23
+TOP_SEED_overlap_o2 := 24
+TOP_SEED_overlap_o3 := 25
+TOP_SEED_overlap_cplfull := 26
+TOP_SEED_overlap_reset := 27
+TOP_ARGS_overlap_o1 := +always_ready
+TOP_ARGS_overlap_o2 := +always_ready
+TOP_ARGS_overlap_o3 := +always_ready
+TOP_ARGS_overlap_cplfull := +always_ready
+TOP_ARGS_overlap_reset := +always_ready
+
 # measuring tests run with every ready held high
 TOP_ARGS_stall := +always_ready
 TOP_ARGS_churn_s1 := +always_ready
