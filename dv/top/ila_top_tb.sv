@@ -7,7 +7,7 @@ module ila_top_tb;
   localparam int BeatWidth = 128;
   localparam int AxilAddrWidth = 12;
   localparam int AxilDataWidth = 32;
-  localparam int LookupLatency = 12;
+  localparam int LookupLatency = 14;
   localparam int OutstandingLimit = LookupLatency + 1;
   localparam int WriteSpacing = 16;
   localparam int CommandLimit = 4;
