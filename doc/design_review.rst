@@ -51,7 +51,7 @@ O1 to O4. The last column names the test or run that covers the case.
      - serious
      - The arbiter owns the lookup ready and reserves the write slot at
        acceptance, one in sixteen cycles at most.
-     - ``make test-search_arbiter``, ``make test-top_churn``
+     - ``make test-search_arbiter``, ``make test-top_churn_s1`` to ``_s3``
    * - R4
      - Uniform random deletes over 8,192 rule numbers almost all miss, so the
        churn table fills up and both churn targets are met by refusals.
@@ -59,7 +59,7 @@ O1 to O4. The last column names the test or run that covers the case.
      - The churn workload deletes a present rule and inserts an absent
        number, steered by occupancy around 6,144 entries. Only OK completions
        count toward the command rate.
-     - ``make test-top_churn``
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-top_stress``
    * - R5
      - A clear shares a slot with lookup L and the next write reuses the
        entry. If the macro compared in its second cycle, L would see the new
@@ -80,7 +80,7 @@ O1 to O4. The last column names the test or run that covers the case.
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
        downward split, which brings an insert to about 50 entry writes.
-     - ``make test-update_engine_rate``, ``make test-top_churn``
+     - ``make test-update_engine_rate``, ``make test-top_churn_s1`` to ``_s3``
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -102,7 +102,7 @@ O1 to O4. The last column names the test or run that covers the case.
        outstanding, and every later lookup takes about 32 cycles although the
        port is ready again.
      - serious
-     - At most 13 lookups are outstanding, one more than the 12-cycle
+     - At most 15 lookups are outstanding, one more than the 14-cycle
        pipeline, so the backlog drains as soon as the port is ready.
      - ``make test-search_arbiter``, ``make test-top_stall``
    * - D2
@@ -166,7 +166,7 @@ O1 to O4. The last column names the test or run that covers the case.
        completions that drains in command order, so the next insert is
        planned while the previous one writes. The gain is measured on the
        churn before and after the change, not derived.
-     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn``,
+     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn_s1`` to ``_s3``,
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
        reset_both_stages_busy), ``make test-top_overlap_cplfull``,
        ``make test-top_overlap_reset``
