@@ -101,8 +101,9 @@ one on its own, and OpenSTA then times the linked netlist as a whole at the
 slow corner before placement at 2,222 ps (450 MHz), data pins only, with the
 SDC of `syn/`. A flat run hands the whole top to ABC as one netlist of about
 431,000 gates, and ABC had not finished it after an hour. Mapped module by
-module, ABC takes about 19 minutes in all, most of it on the largest module,
-the update engine's rule map (about 181,000 gates). The TCAM banks are
+module, ABC took 11 and 19 minutes in two runs on a shared machine, most of it
+on the largest module, the update engine's rule map (about 181,000 gates), and
+the whole synthesis 17 to 28 minutes at 1.6 GB. The TCAM banks are
 cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
 their search and write pins and out of their hit vectors is timed against the
 macro contract of the design description. The abstract gives no area.
