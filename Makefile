@@ -54,9 +54,6 @@ include $(wildcard flow/*.mk)
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 
-# line and branch coverage is not set up yet, so the target fails rather than report nothing
-coverage:
-	@echo "coverage: not set up yet (listed in the README known issues)"; exit 1
 
 # the top-level tests share one build, made before they start
 $(addprefix $(RESULTS)/,$(filter top_%,$(TESTS))): $(TOP_SIM)

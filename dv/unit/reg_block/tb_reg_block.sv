@@ -719,6 +719,30 @@ module tb_reg_block;
     if (rdata !== 32'h2) fail("same-cycle error read did not return the old value");
     next_cycle();
     expect_read(12'h00C, 32'h0, 2'b00);
+
+    // an address error in the cycle of its clear leaves the bit set
+    expect_write(12'h01C, 32'h0, 4'hF, 2'b10);
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    awaddr  = 12'h00C;
+    wdata   = 32'h3;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = 12'h018;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    @(checked);
+    if (!aw_fire || !ar_fire) fail("error clear and unmapped read not both taken");
+    next_cycle();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    @(checked);
+    if (rresp !== 2'b10) fail("unmapped read met by an error clear was not refused");
+    next_cycle();
+    expect_read(12'h00C, 32'h2, 2'b00);
+    clear_errors();
+
     bready = 1'b0;
     rready = 1'b0;
     expect_write(prf(2, 'h04), 32'd900, 4'hF, 2'b00);
@@ -744,6 +768,8 @@ module tb_reg_block;
     bank_has_rule = 8'b0000_0100;
     check_profile_write(0, 'h04, 32'd500, 1);
     check_profile_write(0, 'h00, 32'h0000_0000, 1);
+    check_profile_write(0, 'h08, 32'h0000_0000, 1);
+    for (int r = 0; r < 4; r++) check_profile_write(0, 'h10 + 4 * r, 32'h3FFF_FFFF, 1);
     // a rule outside the region does not count
     bank_has_rule = 8'b0001_0000;
     check_profile_write(0, 'h04, 32'd500, 0);
@@ -752,6 +778,7 @@ module tb_reg_block;
     // command in progress
     cmd_busy = 4'b0001;
     check_profile_write(0, 'h04, 32'd600, 1);
+    for (int r = 0; r < 4; r++) check_profile_write(0, 'h10 + 4 * r, 32'h3FFF_FFFF, 1);
     cmd_busy = 4'b0010;
     check_profile_write(0, 'h04, 32'd600, 0);
     cmd_busy = '0;
