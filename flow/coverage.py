@@ -100,6 +100,7 @@ def main():
     cache = {}
     kept = {}
     kinds = {}
+    dropped = set()
     files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     covers = collections.OrderedDict()
     for fields, count, raw in read_points(merged):
@@ -108,19 +109,11 @@ def main():
         if (path.startswith("dv/cover/") and kind in ("user", "covergroup")) or \
                 (path.startswith("rtl/") and kind == "user"):
             name = fields.get("h", "") if kind == "covergroup" else \
-                f"{fields.get('page', '').split('/')[-1]}.{fields.get('o', '')}"
+                f"{fields.get('page', '').split('/')[-1].split('__')[0]}.{fields.get('o', '')}"
             covers.setdefault((path, name), 0)
             covers[(path, name)] += count
             continue
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
-            continue
-        text = source_line(cache, path, int(fields.get("l", "0")))
-        excluded = False
-        for row in exclusions:
-            if row["file"] == path and row["text"] == text and row["point"] in ("*", fields.get("o")):
-                row["used"] += 1
-                excluded = True
-        if excluded:
             continue
         # a point counts once, whatever instance, parameter values or test ran it
         items = []
@@ -131,6 +124,16 @@ def main():
                 item = item.split("__")[0]
             items.append(item)
         key = "\x01".join(items)
+
+        text = source_line(cache, path, int(fields.get("l", "0")))
+        excluded = False
+        for row in exclusions:
+            if row["file"] == path and row["text"] == text and row["point"] in ("*", fields.get("o")):
+                row["used"] += 1
+                excluded = True
+        if excluded:
+            dropped.add(key)
+            continue
         kept[key] = kept.get(key, 0) + count
         kinds[key] = (path, kind)
 
@@ -139,8 +142,7 @@ def main():
         files[path][kind][1] += 1
         files[path][kind][0] += count > 0
 
-    print(f"excluded points: {sum(row['used'] for row in exclusions)} "
-          f"by {len(exclusions)} rows of {args.exclusions}")
+    print(f"excluded points: {len(dropped)}, by the {len(exclusions)} rows of {args.exclusions}")
     stale = [row["where"] for row in exclusions if row["used"] == 0]
     if stale:
         fail("exclusions that match no point: " + " ".join(stale))

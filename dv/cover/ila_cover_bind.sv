@@ -131,9 +131,24 @@ bind ila_top ila_top_cover u_top_cover (
     .entry_write_waiting_i   (upd_write_valid),
     .register_write_waiting_i(u_reg_block.pending_q),
     .result_stalled_i        (result_tvalid_o && !result_tready_i),
-    .header_fire_i           (u_cmd_if.header_fire),
-    .header_profile_i        (u_cmd_if.header.profile),
-    .profile_write_effect_i  (u_reg_block.effect),
-    .profile_write_profile_i (u_reg_block.pending_profile_q),
     .delete_commit_i         (slot_commit_valid && slot_commit.clr.valid && !slot_commit.set.valid)
+);
+
+// the command interface and the register block meet in the top and in the register pair test
+bind ila_top ila_profile_write_cover u_profile_write_cover (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .header_fire_i    (u_cmd_if.header_fire),
+    .header_profile_i (u_cmd_if.header.profile),
+    .write_effect_i   (u_reg_block.effect),
+    .write_profile_i  (u_reg_block.pending_profile_q)
+);
+
+bind tb_regs_pair ila_profile_write_cover u_profile_write_cover (
+    .clk_i            (u_reg_block.clk_i),
+    .rst_ni           (u_reg_block.rst_ni),
+    .header_fire_i    (u_cmd_if.header_fire),
+    .header_profile_i (u_cmd_if.header.profile),
+    .write_effect_i   (u_reg_block.effect),
+    .write_profile_i  (u_reg_block.pending_profile_q)
 );

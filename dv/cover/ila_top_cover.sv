@@ -11,10 +11,6 @@ module ila_top_cover (
     input logic       entry_write_waiting_i,
     input logic       register_write_waiting_i,
     input logic       result_stalled_i,
-    input logic       header_fire_i,
-    input logic [1:0] header_profile_i,
-    input logic       profile_write_effect_i,
-    input logic [1:0] profile_write_profile_i,
     input logic       delete_commit_i
 );
 
@@ -42,12 +38,6 @@ module ila_top_cover (
   command_first_cycle: cover property (@(posedge clk_i) first_cycle && cmd_fire_i);
   register_write_first_cycle: cover property (@(posedge clk_i) first_cycle && write_fire_i);
   register_read_first_cycle: cover property (@(posedge clk_i) first_cycle && read_fire_i);
-
-  // a profile write against a command header of the same profile
-  profile_write_meets_header: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      profile_write_effect_i && header_fire_i && header_profile_i == profile_write_profile_i);
-  profile_write_after_header: cover property (@(posedge clk_i) disable iff (!rst_n_i)
-      header_fire_i ##1 profile_write_effect_i && profile_write_profile_i == $past(header_profile_i));
 
   delete_under_lookups: cover property (@(posedge clk_i) disable iff (!rst_n_i)
       delete_commit_i && lookups_outstanding_i);
