@@ -2,14 +2,14 @@ module ila_cmd_if_cover (
     input logic       clk_i,
     input logic       rst_ni,
     input logic       cmd_tvalid_i,
-    input logic       cmd_tready_o,
+    input logic       cmd_tready_i,
     input logic       header_fire_i,
     input logic [3:0] header_opcode_i,
     input logic       last_fire_i,
     input logic [3:0] packet_opcode_i,
     input logic [2:0] beat_i,
     input logic       intake_open_i,
-    input logic       cpl_tvalid_o,
+    input logic       cpl_tvalid_i,
     input logic       cpl_tready_i,
     input logic [3:0] cpl_opcode_i,
     input logic [3:0] cpl_status_i
@@ -30,7 +30,7 @@ module ila_cmd_if_cover (
       cpl_opcode_q <= '0;
       cpl_status_q <= '0;
     end else begin
-      cpl_fire_q   <= cpl_tvalid_o && cpl_tready_i;
+      cpl_fire_q   <= cpl_tvalid_i && cpl_tready_i;
       cpl_opcode_q <= cpl_opcode_i;
       cpl_status_q <= cpl_status_i;
     end
@@ -60,32 +60,33 @@ module ila_cmd_if_cover (
       bins full = {8};
     }
     delete_status: coverpoint cpl_status_q iff (cpl_fire_q && cpl_opcode_q == OpDelete) {
-      bins ok = {0};
-      bins format = {1};
-      bins profile = {2};
-      bins rule = {3};
-      bins not_found = {5};
+      bins ok = {0}; bins format = {1}; bins profile = {2}; bins rule = {3}; bins not_found = {5};
     }
   endgroup
 
   completion_cg completion = new();
 
   // malformed packets
-  unknown_opcode: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  unknown_opcode :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       header_fire_i && header_opcode_i != OpInsert && header_opcode_i != OpDelete);
-  insert_too_short: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  insert_too_short :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       last_fire_i && !header_fire_i && packet_opcode_i == OpInsert && beat_i < InsertLastBeat);
-  insert_too_long: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  insert_too_long :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       last_fire_i && !header_fire_i && packet_opcode_i == OpInsert && beat_i > InsertLastBeat);
-  insert_without_beats: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  insert_without_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       last_fire_i && header_fire_i && header_opcode_i == OpInsert);
-  delete_with_beats: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  delete_with_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       last_fire_i && !header_fire_i && packet_opcode_i == OpDelete);
 
   // intake and completion backpressure
-  intake_held_at_four: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_tvalid_i && !intake_open_i);
-  completion_stall: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      cpl_tvalid_o && !cpl_tready_i);
+  intake_held_at_four :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_tvalid_i && !intake_open_i);
+  completion_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_tvalid_i && !cpl_tready_i);
 
 endmodule

@@ -40,14 +40,14 @@ bind ila_cmd_if ila_cmd_if_cover u_cmd_if_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cmd_tvalid_i   (cmd_tvalid_i),
-    .cmd_tready_o   (cmd_tready_o),
+    .cmd_tready_i   (cmd_tready_o),
     .header_fire_i  (header_fire),
     .header_opcode_i(header.opcode),
     .last_fire_i    (last_fire),
     .packet_opcode_i(cmd_q.raw_opcode),
     .beat_i         (beat_q),
     .intake_open_i  (intake_open),
-    .cpl_tvalid_o   (cpl_tvalid_o),
+    .cpl_tvalid_i   (cpl_tvalid_o),
     .cpl_tready_i   (cpl_tready_i),
     .cpl_opcode_i   (cpl_head.opcode),
     .cpl_status_i   (cpl_head.status)
@@ -57,47 +57,47 @@ bind ila_search_arbiter ila_search_arbiter_cover u_search_arbiter_cover (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .lookup_valid_i     (lookup_valid_i),
-    .lookup_ready_o     (lookup_ready_o),
+    .lookup_ready_i     (lookup_ready_o),
     .write_valid_i      (write_valid_i),
-    .write_ready_o      (write_ready_o),
+    .write_ready_i      (write_ready_o),
     .commit_valid_i     (commit_valid_i),
     .below_limit_i      (below_limit_q),
-    .slot_lookup_valid_o(slot_lookup_valid_o),
-    .slot_write_valid_o (slot_write_valid_o),
-    .slot_commit_valid_o(slot_commit_valid_o)
+    .slot_lookup_valid_i(slot_lookup_valid_o),
+    .slot_write_valid_i (slot_write_valid_o),
+    .slot_commit_valid_i(slot_commit_valid_o)
 );
 
 bind ila_result_queue ila_result_queue_cover u_result_queue_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .result_tvalid_o(result_tvalid_o),
+    .result_tvalid_i(result_tvalid_o),
     .result_tready_i(result_tready_i),
     .queue_count_i  (queue_count)
 );
 
 bind ila_reg_block ila_reg_block_cover u_reg_block_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .read_take_i      (read_take),
-    .read_addr_i      (axil_araddr_i),
-    .read_unmapped_i  (read_decode.access == ACCESS_UNMAPPED),
-    .write_take_i     (write_take),
-    .write_addr_i     (axil_awaddr_i),
-    .write_unmapped_i (write_decode.access == ACCESS_UNMAPPED),
-    .write_strobe_i   (axil_wstrb_i),
-    .effect_i         (effect),
-    .refused_i        (refused),
-    .profile_i        (pending_profile_q),
-    .target_i         (pending_target_q),
-    .has_rules_i      (has_rules),
-    .busy_i           (cmd_busy_i[pending_profile_q]),
-    .new_enable_i     (new_profile.enable),
-    .bank_order_bad_i (bank_order_bad),
-    .overlap_i        (overlap),
-    .mode_bad_i       (mode_bad),
-    .word_unplaced_i  (word_unplaced),
-    .error_write_i    (write_take && write_decode.access == ACCESS_ERROR),
-    .error_set_i      ((effect && refused) || (read_take && read_decode.access == ACCESS_UNMAPPED))
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .read_take_i     (read_take),
+    .read_addr_i     (axil_araddr_i),
+    .read_unmapped_i (read_decode.access == ACCESS_UNMAPPED),
+    .write_take_i    (write_take),
+    .write_addr_i    (axil_awaddr_i),
+    .write_unmapped_i(write_decode.access == ACCESS_UNMAPPED),
+    .write_strobe_i  (axil_wstrb_i),
+    .effect_i        (effect),
+    .refused_i       (refused),
+    .profile_i       (pending_profile_q),
+    .target_i        (pending_target_q),
+    .has_rules_i     (has_rules),
+    .busy_i          (cmd_busy_i[pending_profile_q]),
+    .new_enable_i    (new_profile.enable),
+    .bank_order_bad_i(bank_order_bad),
+    .overlap_i       (overlap),
+    .mode_bad_i      (mode_bad),
+    .word_unplaced_i (word_unplaced),
+    .error_write_i   (write_take && write_decode.access == ACCESS_ERROR),
+    .error_set_i     ((effect && refused) || (read_take && read_decode.access == ACCESS_UNMAPPED))
 );
 
 bind ila_update_engine_move ila_update_engine_move_cover #(
@@ -108,7 +108,7 @@ bind ila_update_engine_move ila_update_engine_move_cover #(
     .start_i       (start_i),
     .up_i          (up_i),
     .down_i        (down_i),
-    .done_o        (done_o),
+    .done_i        (done_o),
     .commit_fire_i (commit_valid_o && commit_ready_i),
     .block_placed_i(state_q == MOVE_SETUP),
     .chain_up_i    (chain_up_q),
@@ -136,19 +136,19 @@ bind ila_top ila_top_cover u_top_cover (
 
 // the command interface and the register block meet in the top and in the register pair test
 bind ila_top ila_profile_write_cover u_profile_write_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .header_fire_i    (u_cmd_if.header_fire),
-    .header_profile_i (u_cmd_if.header.profile),
-    .write_effect_i   (u_reg_block.effect),
-    .write_profile_i  (u_reg_block.pending_profile_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .header_fire_i   (u_cmd_if.header_fire),
+    .header_profile_i(u_cmd_if.header.profile),
+    .write_effect_i  (u_reg_block.effect),
+    .write_profile_i (u_reg_block.pending_profile_q)
 );
 
 bind tb_regs_pair ila_profile_write_cover u_profile_write_cover (
-    .clk_i            (u_reg_block.clk_i),
-    .rst_ni           (u_reg_block.rst_ni),
-    .header_fire_i    (u_cmd_if.header_fire),
-    .header_profile_i (u_cmd_if.header.profile),
-    .write_effect_i   (u_reg_block.effect),
-    .write_profile_i  (u_reg_block.pending_profile_q)
+    .clk_i           (u_reg_block.clk_i),
+    .rst_ni          (u_reg_block.rst_ni),
+    .header_fire_i   (u_cmd_if.header_fire),
+    .header_profile_i(u_cmd_if.header.profile),
+    .write_effect_i  (u_reg_block.effect),
+    .write_profile_i (u_reg_block.pending_profile_q)
 );

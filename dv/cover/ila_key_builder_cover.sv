@@ -31,7 +31,7 @@ module ila_key_builder_cover (
 
   lookup_modes_cg lookup_modes = new();
 
-  disabled_profile_lookup: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_valid_i && !profile_enable_i);
+  disabled_profile_lookup :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i && !profile_enable_i);
 
 endmodule

@@ -115,10 +115,7 @@ module ila_reg_block_cover (
       bins key_sel3 = {6};
     }
     profile: coverpoint profile_q iff (effect_q) {bins profile[] = {[0 : 3]};}
-    outcome: coverpoint refused_q iff (effect_q) {
-      bins applied = {0};
-      bins refused = {1};
-    }
+    outcome: coverpoint refused_q iff (effect_q) {bins applied = {0}; bins refused = {1};}
     target_outcome: cross target, outcome;
     profile_outcome: cross profile, outcome;
   endgroup
@@ -128,27 +125,30 @@ module ila_reg_block_cover (
   profile_write_cg profile_writes = new();
 
   // each cause of a profile refusal
-  refused_rules_present: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      effect_i && has_rules_i);
-  refused_command_in_progress: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      effect_i && busy_i && !has_rules_i);
-  refused_bank_order: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  refused_rules_present :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) effect_i && has_rules_i);
+  refused_command_in_progress :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) effect_i && busy_i && !has_rules_i);
+  refused_bank_order :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       effect_i && new_enable_i && bank_order_bad_i);
-  refused_overlap: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  refused_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       effect_i && new_enable_i && overlap_i && !bank_order_bad_i);
-  refused_reserved_mode: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      effect_i && new_enable_i && mode_bad_i);
-  refused_unplaced_word: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  refused_reserved_mode :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) effect_i && new_enable_i && mode_bad_i);
+  refused_unplaced_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       effect_i && new_enable_i && word_unplaced_i && !mode_bad_i);
 
   // address errors and the error register
-  read_unmapped: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      read_take_i && read_unmapped_i);
-  write_unmapped: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      write_take_i && write_unmapped_i);
-  write_no_strobe: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      write_take_i && write_strobe_i == 4'b0000);
-  error_clear_meets_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      error_write_i && error_set_i);
+  read_unmapped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_take_i && read_unmapped_i);
+  write_unmapped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_take_i && write_unmapped_i);
+  write_no_strobe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_take_i && write_strobe_i == 4'b0000);
+  error_clear_meets_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) error_write_i && error_set_i);
 
 endmodule

@@ -32,7 +32,7 @@ module ila_rule_expander_cover (
 
   rule_modes_cg rule_modes = new();
 
-  count_during_emission: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      count_busy_i && emit_busy_i);
+  count_during_emission :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_busy_i && emit_busy_i);
 
 endmodule

@@ -1,15 +1,15 @@
 module ila_update_engine_move_cover #(
     parameter int unsigned SpanW = 14
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        start_i,
-    input logic        up_i,
-    input logic        down_i,
-    input logic        done_o,
-    input logic        commit_fire_i,
-    input logic        block_placed_i,
-    input logic        chain_up_i,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             start_i,
+    input logic             up_i,
+    input logic             down_i,
+    input logic             done_i,
+    input logic             commit_fire_i,
+    input logic             block_placed_i,
+    input logic             chain_up_i,
     input logic [SpanW-1:0] block_new_i,
     input logic [SpanW-1:0] block_count_i,
     input logic [SpanW-1:0] region_lo_i,
@@ -32,7 +32,7 @@ module ila_update_engine_move_cover #(
       running_q <= 1'b1;
       blocks_q  <= '0;
     end else begin
-      if (done_o) running_q <= 1'b0;
+      if (done_i) running_q <= 1'b0;
       if (running_q && commit_fire_i && blocks_q != '1) blocks_q <= blocks_q + 1'b1;
     end
   end
@@ -43,7 +43,7 @@ module ila_update_engine_move_cover #(
       chain_done_q   <= 1'b0;
       chain_blocks_q <= '0;
     end else begin
-      chain_done_q   <= running_q && done_o;
+      chain_done_q   <= running_q && done_i;
       chain_blocks_q <= blocks_q;
     end
   end
@@ -59,12 +59,17 @@ module ila_update_engine_move_cover #(
 
   chain_cg chain = new();
 
-  upward_chain: cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && up_i && !down_i);
-  downward_chain: cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && down_i && !up_i);
-  split_chain: cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && up_i && down_i);
-  chain_to_region_end: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  upward_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && up_i && !down_i);
+  downward_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && down_i && !up_i);
+  split_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && up_i && down_i);
+  chain_to_region_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_placed_i && chain_up_i && block_new_i + block_count_i == region_end_i);
-  chain_to_region_start: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  chain_to_region_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_placed_i && !chain_up_i && block_new_i == region_lo_i);
 
 endmodule

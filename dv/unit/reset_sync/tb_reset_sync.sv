@@ -62,7 +62,8 @@ module tb_reset_sync;
           pulsed = 1'b1;
         end
       end
-      if (rst_n_sync !== 1'b1) $fatal(1, "trial %0d: output low after %0d edges", trial, high_edges);
+      if (rst_n_sync !== 1'b1)
+        $fatal(1, "trial %0d: output low after %0d edges", trial, high_edges);
 
       hold = $urandom_range(5, 1);
       repeat (hold) begin
