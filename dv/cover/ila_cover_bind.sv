@@ -152,3 +152,21 @@ bind tb_regs_pair ila_profile_write_cover u_profile_write_cover (
     .write_effect_i  (u_reg_block.effect),
     .write_profile_i (u_reg_block.pending_profile_q)
 );
+
+bind ila_rule_expander_gen ila_rule_expander_gen_cover u_gen_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .plan_i          (state_q == GEN_PLAN),
+    .kind_i          (top_q.kind),
+    .chunk_i         (chunk_i),
+    .last_i          (class_q.last),
+    .same_chunk_i    (class_q.ms == class_q.me),
+    .start_zero_i    (class_q.start_zero),
+    .end_full_i      (class_q.end_full),
+    .odd_i           (class_q.ms[0] ^ class_q.me[0]),
+    .start_fits_end_i(class_q.start_fits_end),
+    .ends_meet_i     (class_q.ends_meet),
+    .partial_empty_i (class_q.partial_empty),
+    .partial_none_i  (class_q.partial_none),
+    .partial_fits_i  (class_q.partial_fits)
+);
