@@ -36,39 +36,50 @@ acceptance cycle.
    * - 4
      - ``ila_tcam_bank``
      - Key presented to the banks of the region, a slot's entry write
-       presented to its bank, a slot's commit change enters the resolver
+       presented to its bank, a slot's commit change registered at the
+       resolver input
    * - 5
      - ``ila_match_resolver``
-     - Commit change range ends decoded into group codes
+     - Commit change range ends decoded
    * - 6
      - ``ila_match_resolver``
-     - Hit vectors return, are gated by the commit vector and reduced within
-       groups of 32; the slot's commit change updates the commit vector
-   * - 7 to 9
+     - Hit vectors return and are registered, commit change range ends
+       turned into group codes
+   * - 7
      - ``ila_match_resolver``
-     - Priority reduction across groups and banks
-   * - 10
-     - ``ila_action_fetch``
-     - Action SRAM read, or a slot's action write
+     - Hits gated by the commit vector and reduced within groups of 32, the
+       slot's commit change updates the commit vector
+   * - 8 to 10
+     - ``ila_match_resolver``
+     - Priority reduction across groups and banks, then a spare stage
    * - 11
      - ``ila_action_fetch``
-     - Result formed and registered
+     - Action read request or a slot's action write, taken into the RAM
+       wrapper's input registers
    * - 12
+     - ``ila_action_fetch``
+     - Action RAM access
+   * - 13
+     - ``ila_action_fetch``
+     - Result formed and registered
+   * - 14
      - ``ila_result_queue``
      - Result offered on the result port, through a bypass when the queue is
        empty
 
 A commit change uses no RAM port, so it shares a slot with a lookup and takes
 effect after that lookup: the lookup is gated with the commit vector before the
-update at the end of cycle 6. An entry write uses the bank's write port in
-cycle 4 and the one-port action SRAM in cycle 10, so it takes a slot of its
-own. The entry write and the commit change travel from the arbiter to the banks
+update at the end of cycle 7. An entry write uses the bank's write port in
+cycle 4 and the one-port action SRAM in cycle 11, so it takes a slot of its
+own. A lookup in the slot after a write of its entry reads the new action,
+because the request registers of the RAM wrapper keep the two accesses in slot
+order. The entry write and the commit change travel from the arbiter to the banks
 and to the action fetch in ``ila_delay`` lines beside the key builder.
 
 The arbiter counts lookups between acceptance and the result transfer and
-accepts a new one only while fewer than 13 were outstanding at the end of the
+accepts a new one only while fewer than 15 were outstanding at the end of the
 previous cycle. The count is registered, so the lookup ready has no path from
-the result ready. Thirteen is one more than the pipeline depth, which keeps
+the result ready. Fifteen is one more than the pipeline depth, which keeps
 full rate with a ready result port and drains the backlog of a stall at once.
 The result queue therefore needs no more than 16 entries.
 
@@ -94,12 +105,56 @@ that the command interface took at its header. For an insert it runs a
 counting pass per enabled range field, in which a stack machine of depth
 W/c runs the reflected case table (SRGE and CGFE) or the unreflected split
 (prefix and DIRPE) and writes one string per cycle as one interval per chunk.
-The strings go to one of two buffer banks, so the next rule is counted while
-the current rule's entries are emitted from the other bank. The entry count is
-the product of the field counts, and the budget check uses it before anything
-reaches the update engine. The emitting pass walks the cross product, expands
-each interval to its fence bits and overlays them on the key words that the
-profile places them in.
+The entry count is the product of the field counts, and the budget check uses
+it before anything reaches the update engine. The emitting pass walks the
+cross product, expands each interval to its fence bits and overlays them on
+the key words that the profile places them in.
+
+The strings go to one of two buffer banks, and the rule's pattern, placement
+and field counts are kept beside them. An insert takes a free bank when its
+counting pass starts and holds it until its last entry is taken, or until its
+header is refused. A delete and a command that arrives with a refusal take no
+bank, so they are counted and presented even while both banks are held. A
+rule that the budget check refuses gives its bank back when its count is
+done.
+
+A counted command waits in a header slot, and its header is presented there
+as soon as its count is done, also while an earlier rule's entries are still
+being emitted. The update engine answers the header of every insert with
+status OK in the cycle it takes it. An accepted rule joins a queue of at most
+two rules, which are emitted in header order, and a rule accepted into an
+empty queue starts emitting in that same cycle. A refused rule's bank is freed
+and nothing of it is emitted. A refusal names the bank of the header in the
+slot, which is never the bank that is emitting, so the emitting rule is not
+disturbed. Reset empties both banks, the queue and the header slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``hdr_valid``, ``hdr_ready``, ``hdr``
+     - expander to engine
+     - One header per command in command order, held stable while valid
+   * - ``hdr_accept``
+     - engine to expander
+     - Sampled in the cycle of the header transfer. For an insert with status
+       OK, 1 takes the rule's entries and 0 refuses the rule (EXISTS or FULL).
+       Ignored for every other header
+   * - ``entry_valid``, ``entry_ready``, ``entry``, ``entry_last``
+     - expander to engine
+     - Entries of accepted inserts in header order, ``entry_last`` on each
+       rule's last entry
+
+A rule alone reaches its last entry 4 cycles plus its counting pass plus one
+cycle per entry after its command is taken. The counting pass runs the fields
+one after another at about two cycles per level visited in the recursion. In
+``make test-rule_expander`` the longest single field counts for 97 cycles
+(prefix) and the longest rule for 166 cycles, so a rule of three such fields
+would count for about 300 cycles. With one entry write in 16 cycles, the count
+is hidden behind the writes of the previous rule when that rule has about 20
+entries or more.
 
 Update engine
 -------------
@@ -109,10 +164,11 @@ the search for a rule's neighbours is a priority encoder over the summary and
 one word, clamped to the command's region. The rule table (base and count per
 rule), two link tables (the next and previous present rule of every present
 rule) and the entry mirror (pattern, action and rule per entry) are one-port
-SRAMs that are trusted only where the present map marks the rule. The mirror
-exists because the TCAM macros have no read port, so a moved entry is
-rewritten from its copy. Per-bank free counts give the region's free entries
-for the FULL check.
+SRAMs that are trusted only where the present map marks the rule. Their read
+data returns two cycles after the request, and a write is seen by a read
+requested in the next cycle. The mirror exists because the TCAM macros have no
+read port, so a moved entry is rewritten from its copy. Per-bank free counts
+give the region's free entries for the FULL check.
 
 An insert that fits its gap is placed near its own rule number, which keeps
 blocks near their natural positions and the free entries spread over the
@@ -124,6 +180,80 @@ with min(d, m) entry writes and one commit change per block. The rule's
 entries are written through the write slots and committed together. The links
 of the new rule and its neighbours are written at the insert and repaired at a
 delete, so no step searches a RAM.
+
+Stages
+~~~~~~
+
+The engine runs in two stages, so that the write slots do not idle while the
+next command is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Module
+     - Work
+     - Structures written
+   * - ``ila_update_engine_plan_stage``
+     - Reads a header while it is offered, searches the present map for the
+       rule and its neighbours, reads their blocks, makes the EXISTS,
+       NOT_FOUND and FULL checks, answers the header with ``hdr_accept_o``
+       and costs the chain of an accepted insert (``ila_update_engine_plan``)
+     - For a delete: present map, links and free counts, at once
+   * - ``ila_update_engine_write_stage``
+     - Moves the blocks of the chain (``ila_update_engine_move``), applies
+       the insert's bookkeeping, writes its entries and the mirror, and offers
+       its commit change
+     - Rule table and free counts for each moved block, then the new rule's
+       links, rule table entry, present map bit and free counts
+   * - ``ila_update_engine_order``
+     - Holds every planned command in command order until its completion,
+       offers the commit change of a queued delete, and keeps the occupied
+       count
+     - None
+
+An insert's bookkeeping is final at the end of its move phase, before its own
+entries are written. The plan stage takes the next command only from then on,
+so every search and read that places it sees the layout after the earlier
+insert and its moves. The commit vector in the resolver still changes only
+when a commit change passes, in stream order.
+
+The plan stage hands an accepted insert to the write stage and takes no other
+command that needs the table until that insert's bookkeeping is done. A delete
+and a refusal need no write stage. They are entered in the order queue behind
+the insert being written, and the plan stage goes on to the next command. A
+header refused by its status (FORMAT, PROFILE, RULE, RANGE or BUDGET) needs no
+table state and is queued even while an insert is being planned.
+
+The order queue holds four commands, which is the most that can be in
+progress at once, and the completion FIFO behind it two. The head of the queue
+decides what may enter the stream:
+
+* an insert at the head starts its moves and owns the write and commit
+  streams until its own commit change is taken,
+* a delete at the head offers its commit change, which clears the rule's
+  block,
+* a refusal at the head needs no commit change.
+
+A command leaves the head when its commit change is taken, or at once for a
+refusal, and its completion enters the completion FIFO then. A head that would
+push a completion into a full FIFO waits, so an insert's commit change is not
+offered while the completion FIFO is full. It follows that nothing of a later
+command (a move write, a mirror read for a move, an entry write, a commit
+change or a completion) enters the stream before the commit change of an
+earlier command. Entries freed by a queued delete can be chosen by the next
+insert, because every write to them comes after the delete's commit change.
+
+The write stage owns the rule table and the link tables from the start of an
+insert to the end of its bookkeeping, and the plan stage owns them otherwise.
+The plan stage is waiting for that bookkeeping during this time, so the two
+never meet on a port. The occupied count of ``STATUS`` changes at the commit
+change of an insert or a delete, and the free counts that the FULL check reads
+at the bookkeeping. Reset empties both stages and the order queue.
+
+On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
+on five seeds (``make test-update_engine_rate``), against the minimum of 16
+that the write-slot spacing allows.
 
 Commands and registers
 ----------------------
@@ -146,7 +276,8 @@ Memories
      - Implementation
    * - TCAM
      - 8 x 1,024 x 320 ternary
-     - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a black box in synthesis
+     - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a cell of its timing
+       abstract in synthesis
    * - Action table
      - 8,192 x 64
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
@@ -165,6 +296,41 @@ Memories
    * - Result queue
      - 16 x 128
      - Flops through ``ila_fifo``
+
+TCAM macro contract
+~~~~~~~~~~~~~~~~~~~
+
+A bank search compares the key presented in cycle *n* against the array as it
+stands in that cycle and returns the 1,024-bit hit vector in cycle *n* + 2. A
+write presented in cycle *n* affects only searches presented after cycle *n*.
+The macro is a testbench model, so synthesis and timing use the timing abstract
+``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must
+meet. They are taken from the rising edge of ``clk_i`` and hold at every
+corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pins
+     - Figure
+     - Reason
+   * - ``search_key_i``, ``search_valid_i``
+     - Setup 250 ps, hold 30 ps, 2 fF
+     - The key is latched into the search-line drivers at the edge, and those
+       drivers span 1,024 rows.
+   * - ``write_addr_i``, ``write_valid_i``, ``write_data_i``,
+       ``write_mask_i``
+     - Setup 200 ps, hold 30 ps, 1 fF
+     - Row decode and bit-line drive start at the edge.
+   * - ``hit_o``
+     - Valid 550 ps after the edge that opens the cycle it is due in, at
+       loads up to 40 fF
+     - The match lines evaluate in the cycle after the key and are latched at
+       its end. The hit register at the resolver input then leaves the rest of
+       the cycle for the route from the bank.
+   * - ``clk_i``
+     - 5 fF
+     -
 
 Reset
 -----

@@ -5,7 +5,9 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. Each finding
 below was shown with a concrete failing case, and the plan was fixed before
 the RTL was written. A second reading of the plan later added D1 to D3. The
-last column names the test or run that covers the case.
+command overlap of the update engine, which plans a command while the previous
+insert writes, was reviewed the same way before its RTL was written and added
+O1 to O4. The last column names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +51,7 @@ last column names the test or run that covers the case.
      - serious
      - The arbiter owns the lookup ready and reserves the write slot at
        acceptance, one in sixteen cycles at most.
-     - ``make test-search_arbiter``, ``make test-top_churn``
+     - ``make test-search_arbiter``, ``make test-top_churn_s1`` to ``_s3``
    * - R4
      - Uniform random deletes over 8,192 rule numbers almost all miss, so the
        churn table fills up and both churn targets are met by refusals.
@@ -57,7 +59,7 @@ last column names the test or run that covers the case.
      - The churn workload deletes a present rule and inserts an absent
        number, steered by occupancy around 6,144 entries. Only OK completions
        count toward the command rate.
-     - ``make test-top_churn``
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-top_stress``
    * - R5
      - A clear shares a slot with lookup L and the next write reuses the
        entry. If the macro compared in its second cycle, L would see the new
@@ -78,7 +80,7 @@ last column names the test or run that covers the case.
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
        downward split, which brings an insert to about 50 entry writes.
-     - ``make test-update_engine_rate``, ``make test-top_churn``
+     - ``make test-update_engine_rate``, ``make test-top_churn_s1`` to ``_s3``
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -100,7 +102,7 @@ last column names the test or run that covers the case.
        outstanding, and every later lookup takes about 32 cycles although the
        port is ready again.
      - serious
-     - At most 13 lookups are outstanding, one more than the 12-cycle
+     - At most 15 lookups are outstanding, one more than the 14-cycle
        pipeline, so the backlog drains as soon as the port is ready.
      - ``make test-search_arbiter``, ``make test-top_stall``
    * - D2
@@ -120,3 +122,51 @@ last column names the test or run that covers the case.
      - A profile write takes effect only after every commit change that
        entered before it has reached the match resolver.
      - ``make test-reg_block``, ``make test-top_write_offset``
+   * - O1
+     - The next command is planned while an insert is still moving blocks.
+       Insert 100 moves rule 120 from [300, 310) to [304, 314), and a delete
+       of 120 planned from the old rule table clears [300, 310). That drops
+       part of rule 100 and leaves [310, 314) of the deleted rule valid, and a
+       second insert of 100 planned after it gives the rule two blocks.
+     - serious
+     - The plan stage takes the next command only once the insert's
+       bookkeeping is final, at the end of its move phase.
+     - ``make test-update_engine`` (case o1_move_then_delete),
+       ``make test-top_overlap_o1``
+   * - O2
+     - The early bookkeeping leaves out the free entries, so the next insert
+       sees the block of the insert being written as free, places its own
+       block over it and overwrites it after the first commit.
+     - serious
+     - The present map, rule table, links and free counts are all updated in
+       that one early step. Only the commit vector waits for the commit
+       change.
+     - ``make test-update_engine`` (case o2_second_in_first_place),
+       ``make test-top_overlap_o2``
+   * - O3
+     - The expander assumes that a refusal comes only while nothing is
+       emitted, so discarding a refused command flushes the bank that is
+       emitting the previous insert, which then hangs or commits stale
+       entries.
+     - serious
+     - The engine answers every insert header with an accept bit in the cycle
+       of its transfer. A refused insert gives back only its own buffer bank,
+       and nothing is discarded after a header transfer.
+     - ``make test-update_engine`` (case o3_refusals_while_emitting),
+       ``make test-top_overlap_o3``
+   * - O4
+     - In the churn, inserts and deletes alternate. A delete that holds the
+       plan stage and a buffer bank until the previous insert commits hides
+       only its own short planning, and the next insert's planning still
+       idles the write slots. The estimate of the gain also took the
+       450-cycle target as the cycle count.
+     - moderate
+     - A delete takes no buffer bank. Once planned it applies its bookkeeping
+       and waits, like a refusal, in a queue of commit changes and
+       completions that drains in command order, so the next insert is
+       planned while the previous one writes. The gain is measured on the
+       churn before and after the change, not derived.
+     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn_s1`` to ``_s3``,
+       ``make test-update_engine`` (cases cplfull_insert_delete_insert and
+       reset_both_stages_busy), ``make test-top_overlap_cplfull``,
+       ``make test-top_overlap_reset``

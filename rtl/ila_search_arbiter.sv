@@ -34,8 +34,8 @@ module ila_search_arbiter
   localparam int unsigned MaxOutstanding = MAX_OUTSTANDING;
   localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1);
   localparam int unsigned GapW = $clog2(WRITE_SPACING + 1);
-  // the resolver applies a commit change six cycles after acceptance, and two more cycles are kept
-  // as margin for profile writes
+  // the resolver applies a commit change at the end of the seventh cycle after acceptance, and one
+  // more cycle is kept as margin for profile writes
   localparam int unsigned CommitWindow = 8;
   localparam int unsigned WindowW = $clog2(CommitWindow + 1);
 
@@ -134,7 +134,11 @@ module ila_search_arbiter
   `ILA_ASSERT_KNOWN(WriteReadyKnown_A, write_ready_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(LookupHeld_A, lookup_valid_i, lookup_open, lookup_i, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(WriteHeld_A, write_valid_i, write_take, write_i, clk_i, rst_ni)
-  `ILA_ASSERT(OutstandingLimit_A, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
+  // the counter is exactly wide enough for the limit, so the check is that it never steps past it
+  `ILA_ASSERT(
+      OutstandingLimit_A,
+      (outstanding_q == OutstandingW'(MaxOutstanding)) |-> !(lookup_take && !result_taken_i),
+      clk_i, rst_ni)
   `ILA_ASSERT(ResultUnderflow_A, result_taken_i |-> outstanding_q != '0, clk_i, rst_ni)
   `ILA_ASSERT(LimitFlag_A, below_limit_q == (outstanding_q < OutstandingW'(MaxOutstanding)), clk_i,
               rst_ni)
