@@ -1,7 +1,7 @@
 PNR_DIR := $(abspath $(BUILD)/pnr)
 PNR_THREADS ?= 4
 
-# The TCAM macro has no layout view, so the block is laid out unit by unit at full size. The
+# The TCAM macro has no layout view, so the block is laid out unit by unit. The
 # range encoder has no clock and is laid out inside the key builder.
 PNR_UNITS ?= ila_key_builder ila_search_arbiter ila_match_resolver ila_action_fetch \
 	ila_result_queue ila_cmd_if ila_reg_block ila_rule_expander ila_update_engine
@@ -12,4 +12,6 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) finish
-	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$*/logs/asap7/$*/base
+	$(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) run \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
+	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$* $*

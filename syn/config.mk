@@ -37,3 +37,9 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# layout only
+# The lookup and command units carry two to three thousand ports on a die sized for their
+# cells, more than one layer pair holds at the default pin spacing, so pins use two pairs.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
