@@ -8,6 +8,13 @@ package ila_pkg;
   localparam int unsigned KEY_WORDS = 4;
   localparam int unsigned ACTION_W = 8;
   localparam int unsigned WRITE_SPACING = 4;
+`elsif ILA_LAYOUT_TABLE
+  // quarter-depth banks for the layout of the table-sized units
+  localparam int unsigned NUM_BANKS = 8;
+  localparam int unsigned BANK_ENTRIES = 256;
+  localparam int unsigned KEY_WORDS = 20;
+  localparam int unsigned ACTION_W = 64;
+  localparam int unsigned WRITE_SPACING = 16;
 `else
   localparam int unsigned NUM_BANKS = 8;
   localparam int unsigned BANK_ENTRIES = 1024;

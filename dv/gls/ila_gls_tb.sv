@@ -117,8 +117,9 @@ module ila_gls_tb;
   // control outputs, low in reset and known after it
   reg checking = 1'b0;
   reg in_reset = 1'b0;
-  wire [8:0] control = {lookup_tready, cmd_tready, awready, wready, arready,
-                        result_tvalid, cpl_tvalid, bvalid, rvalid};
+  wire [8:0] control = {
+    lookup_tready, cmd_tready, awready, wready, arready, result_tvalid, cpl_tvalid, bvalid, rvalid
+  };
   always @(negedge clk) begin
     #2;
     if (checking && in_reset && control !== 9'd0) begin
@@ -204,8 +205,8 @@ module ila_gls_tb;
     integer accepted;
     begin
       lookup_tvalid = 1'b1;
-      lookup_tdata  = fields;
-      lookup_tuser  = {profile, tag};
+      lookup_tdata = fields;
+      lookup_tuser = {profile, tag};
       result_expected[lookups_issued] = expected;
       wait_ready(0, accepted);
       accept_cycle[lookups_issued] = accepted;
@@ -299,8 +300,8 @@ module ila_gls_tb;
       end
       if (rdata !== data || rresp !== response) begin
         fail("register read differs from the model");
-        $display("  address %03h expected %08h/%0d observed %08h/%b", address, data, response, rdata,
-                 rresp);
+        $display("  address %03h expected %08h/%0d observed %08h/%b", address, data, response,
+                 rdata, rresp);
       end
       @(negedge clk);
     end
@@ -315,8 +316,8 @@ module ila_gls_tb;
         waited = waited + 1;
         if (waited > WaitLimit) begin
           fail("results or completions missing");
-          $display("  lookups %0d of %0d, completions %0d of %0d", lookups_checked,
-                   lookups_issued, cpls_checked, cpls_expected);
+          $display("  lookups %0d of %0d, completions %0d of %0d", lookups_checked, lookups_issued,
+                   cpls_checked, cpls_expected);
           $finish;
         end
       end
@@ -358,7 +359,7 @@ module ila_gls_tb;
 
     // power up from X, reset before the first clock edge
     #1;
-    rst_ni = 1'b0;
+    rst_ni   = 1'b0;
     in_reset = 1'b1;
     #1;
     checking = 1'b1;
