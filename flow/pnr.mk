@@ -6,12 +6,18 @@ PNR_THREADS ?= 4
 PNR_UNITS ?= ila_key_builder ila_search_arbiter ila_match_resolver ila_action_fetch \
 	ila_result_queue ila_cmd_if ila_reg_block ila_rule_expander ila_update_engine
 
+# units past about 40,000 cells, laid out with the quarter-depth banks of ILA_LAYOUT_TABLE
+PNR_REDUCED_UNITS := ila_match_resolver ila_update_engine
+pnr_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),-D ILA_LAYOUT_TABLE)
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) finish
-	$(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) run \
+	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) \
+		VERILOG_DEFINES="$(call pnr_defines,$*)" finish
+	$(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) \
+		VERILOG_DEFINES="$(call pnr_defines,$*)" run \
 		RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
 	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$* $*

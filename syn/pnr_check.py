@@ -4,6 +4,7 @@
 Any figure that is missing or cannot be parsed counts as a failure.
 """
 
+import glob
 import json
 import os
 import re
@@ -87,20 +88,23 @@ def corner_report(path):
 
 
 def run_time(log_dir):
+    """Sum of the elapsed times of the flow's steps; every sign-off step must have one."""
     seconds = 0.0
-    for name in STAGE_LOGS:
-        path = os.path.join(log_dir, name)
-        try:
-            with open(path) as handle:
-                times = [ELAPSED.match(line) for line in handle]
-        except OSError as error:
-            raise CheckError(f"cannot read {name}: {error}")
-        times = [match for match in times if match]
-        if not times:
-            raise CheckError(f"no elapsed time in {name}")
-        for match in times:
-            hours, minutes, secs = match.groups()
-            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+    timed = set()
+    for path in sorted(glob.glob(os.path.join(log_dir, "*.log"))):
+        name = os.path.basename(path)
+        if name == "6_corners.log":
+            continue
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = ELAPSED.match(line)
+                if match:
+                    hours, minutes, secs = match.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                    timed.add(name)
+    missing = [name for name in STAGE_LOGS if name not in timed]
+    if missing:
+        raise CheckError("no elapsed time in " + ", ".join(missing))
     return seconds
 
 

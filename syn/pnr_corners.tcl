@@ -10,7 +10,7 @@ foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set path_end [lindex [find_timing_paths -scenes $corner -path_delay $min_max -sort_by_slack] 0]
     if {$path_end ne ""} {
-      puts $report "slack $corner $check [sta::format_time [[$path_end path] slack] 2]"
+      puts $report "slack $corner $check [sta::format_time [$path_end slack] 2]"
     }
   }
 }
