@@ -43,3 +43,5 @@ export MACRO_PLACE_HALO = 2 2
 # cells, more than one layer pair holds at the default pin spacing, so pins use two pairs.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
