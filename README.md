@@ -49,6 +49,7 @@ The ports, registers, formats and every rule a testbench needs are in
 | `dv/model/` | Python transaction-level reference model and case generators |
 | `dv/unit/` | Unit testbenches |
 | `dv/top/` | Top-level testbench |
+| `dv/gls/` | Gate-level testbench and its case generator |
 | `dv/tests/cases/` | Test inputs written by the project |
 | `formal/` | SymbiYosys harnesses |
 | `flow/`, `syn/` | Make fragments, lint waivers, mutation flow, synthesis set-up |
@@ -64,8 +65,8 @@ make ci
 ```
 
 It runs `make lint`, `make test`, `make elab` and the mutants of the units
-whose own tests pass. `make formal`, `make synth` and `make pnr` run outside
-CI.
+whose own tests pass. `make formal`, `make synth`, `make pnr` and `make gls`
+run outside CI.
 
 ## Measured results
 
@@ -116,6 +117,62 @@ their pins are not timed, and no hold check is made before placement.
 
 The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv` kills 29
 and waives one (`make mutants`).
+
+## Layout and gate-level results
+
+The TCAM macro has no layout view, so `make pnr` lays out one unit at a time
+(`make pnr-<unit>`) in the stock OpenROAD flow on ASAP7, every unit from the
+one config `syn/config.mk` and the one SDC `syn/constraints.sdc`. A run passes
+when every net is routed, the router reports no DRC violation, and neither
+setup nor hold slack is negative at the WC and BC corners at 2,222 ps, with
+the separate minimum and maximum delays of the SDC on every port.
+`syn/pnr_corners.tcl` times the routed unit at each corner on the extracted
+parasitics, and `syn/pnr_check.py` fails the run on any violation and on any
+figure that is missing or cannot be parsed.
+
+Units past about 40,000 cells are laid out smaller. `ila_match_resolver` and
+`ila_update_engine` are built with `ILA_LAYOUT_TABLE`, which keeps eight banks
+but gives each 256 entries instead of 1,024. At that size they synthesize to
+24,182 cells and to 40,361 cells with 22 RAM macros. The rule expander is laid
+out as its three submodules (`ila_rule_expander_gen`, `_buffer` and `_emit`,
+6,538, 31,065 and 17,050 cells), so the logic of its top module is not laid
+out. Every other unit is laid out whole.
+
+Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
+because the lookup and command units have more ports than one layer pair holds
+around a die sized for their cells. Inputs that go straight to a flop need hold
+buffers against the insertion delay of the clock tree, and the resizer is
+allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`).
+
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | `make pnr-ila_cmd_if` |
+| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | `make pnr-ila_result_queue` |
+
+Cells and area are those after routing, with buffers, tap and tie cells but
+without fillers. Run times are on 3 threads of a shared 8-core machine. The
+`ila_result_queue` run was made from the previous config, whose pins sat on M4
+and M5 only, and its corner figures were read from it afterwards by
+`syn/pnr_corners.tcl`.
+
+`make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
+models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
+`dv/gls/ila_gls_tb.sv` starts from X, since the netlist has no initial values
+and the RAM model starts with X contents. It asserts reset before the first
+clock edge and checks that every ready and valid output is low in reset and
+known in every cycle after it. It then plays a case that `dv/gls/gls_case.py`
+writes from the reference model, in which register accesses, commands and
+lookups never share a window, and compares every register read and response,
+every completion and every result with the model and the latency of every
+lookup with the specification's. `make gls-rtl` runs the same testbench and
+case on the RTL in Verilator, and `GLS_TABLE=layout` runs either at the
+quarter-depth table of `ILA_LAYOUT_TABLE`. Icarus does not evaluate the
+concurrent assertions of the TCAM model, only its known-value checks.
+
+| Netlist | Cells | Case | Result | Run time | Make target |
+|---|---|---|---|---|---|
+| `ila_top` with `ILA_LAYOUT_TABLE` | 199,424 and 24 RAM macros | 300 lookups, 14 commands, 26 register accesses, 1,468 cycles | pass | 28 s to compile, 4 min to run | `make gls GLS_TABLE=layout` |
+| `ila_top` RTL in Verilator | | the same at full size, 1,470 cycles | pass | under 1 s after a 50 s build | `make gls-rtl` |
 
 ## Known issues
 
