@@ -3,7 +3,7 @@
 module ila_gls_tb;
 
   localparam integer ClockPs = 2222;
-  localparam integer LookupLatency = 12;
+  localparam integer LookupLatency = 14;
   localparam integer ResetCycles = 4;
   localparam integer WaitLimit = 20000;
   localparam integer CycleLimit = 400000;
