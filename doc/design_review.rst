@@ -153,6 +153,7 @@ O1 to O4. The last column names the test or run that covers the case.
        of its transfer. A refused insert gives back only its own buffer bank,
        and nothing is discarded after a header transfer.
      - ``make test-update_engine`` (case o3_refusals_while_emitting),
+       ``make test-rule_expander`` (refusals while a rule emits),
        ``make test-top_overlap_o3``
    * - O4
      - In the churn, inserts and deletes alternate. A delete that holds the
