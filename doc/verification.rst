@@ -1,3 +1,121 @@
+Illescas-ACL verification
+=========================
+
+The block is verified against its interface specification by simulation and
+by proofs at reduced sizes. The Python transaction-level model in
+``dv/model`` implements the four range encodings, the expansion case tables,
+first-match semantics, placement and the command and register behaviour. It
+writes the case files of the top-level tests, with every expected result,
+completion and register value, and the top-level testbench replays them on
+``ila_top`` under random gaps and backpressure. The hardest units also have
+testbenches of their own, whose expected values come from a reference model
+inside the testbench or from the Python model. Every test starts from random
+initial state (``+verilator+rand+reset+2``), runs with assertions on and uses
+a fixed seed. Every testbench but the fixed-length ``test-ordering`` stops on a
+cycle watchdog.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Make target
+     - Stimulus and checks
+   * - ``test-model``
+     - The model's encodings and expansions against the worked examples of
+       the specification and against brute force at small widths, the CGFE
+       bounds against SRGE and DIRPE, placement, statuses and the case
+       generators
+   * - ``test-range_encoder``
+     - Every mode on corner and random values against a reference encoder
+   * - ``test-key_builder``
+     - Key word selects, range sources, bank enables and disabled profiles
+       with profile changes every cycle
+   * - ``test-search_arbiter``
+     - Write spacing, the limit of outstanding lookups, commit changes
+       beside lookups, result backpressure
+   * - ``test-tcam_bank``
+     - Writes, searches and the compare-in-the-key-cycle rule of the macro
+   * - ``test-match_resolver``
+     - Priority across 8,192 hits with commit changes in the lookup's slot,
+       at full and reduced table size
+   * - ``test-action_fetch``, ``test-result_queue``, ``test-fifo``
+     - Action reads beside writes, in-order results under stalls, queue flags
+   * - ``test-rule_expander``
+     - Random 16-bit rules in all modes, the cross product, statuses,
+       discard and back-to-back rules under backpressure, against the model
+   * - ``test-rule_expander_w8``, ``test-rule_expander_w4``
+     - Every range at 8 and 4 bits in all seven modes against the model
+   * - ``test-update_engine``, ``test-update_engine_rate``
+     - Placement, move chains in both directions, chains to region edges,
+       refusals and the command rate on a churn, against a placement model
+   * - ``test-cmd_if``
+     - Packet parsing, FORMAT cases, early statuses, the profile snapshot,
+       intake held at four commands, reset inside a packet
+   * - ``test-reg_block``
+     - Every register, every refusal cause of a profile write, write strobes,
+       same-cycle read and write, counters, reset, random traffic against a
+       register model
+   * - ``test-regs_pair``
+     - A profile write meeting a command header at each offset around the
+       cycle it takes effect
+   * - ``test-reset_sync``
+     - Release on the second edge after the input rises, at every phase, with
+       short pulses, and assertion between edges
+   * - ``test-ordering``
+     - The lookup path on the 16-entry table with random writes and commit
+       changes, the simulation twin of the ordering proof
+   * - ``test-top_<case>``
+     - Case files of the model replayed on ``ila_top`` (table below)
+
+The top-level cases are listed below. Each is run with its own testbench seed
+for gaps and backpressure, except where a measurement needs every ready held
+high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content
+   * - ``ranges``
+     - Match exactly when in range, every mode on the corner ranges
+   * - ``fields``
+     - One, two and three range fields with overlapping rules
+   * - ``status``
+     - Every completion status and the precedence of causes
+   * - ``profile``
+     - Every register, refused and applied profile changes
+   * - ``back2back``
+     - Back-to-back inserts and deletes with lookups in flight, adjacent
+       regions
+   * - ``delete_chain``
+     - Deletes under lookups that hit the rule, the table full after a long
+       move chain
+   * - ``r5_write``
+     - An entry written in the cycle after a search that would hit it
+   * - ``reset``
+     - Reset in mid traffic, then a transfer on every port in the first
+       cycle after it
+   * - ``stall``
+     - Latency around a result-port stall
+   * - ``write_offset``
+     - A profile write at each offset after the last delete and against a
+       command header
+   * - ``churn_s1`` to ``churn_s3``, ``stress``
+     - The churn workload of the specification on three seeds, with the rate
+       targets, and the churn stress (next section)
+   * - ``disabled_region``
+     - A disabled profile's old region neither blocks changes nor searches
+   * - ``overlap_o1`` to ``overlap_o3``
+     - Overlapped commands: a delete and a new insert of a moved neighbour,
+       an insert placed beside the previous one, refusals behind a large insert
+   * - ``overlap_cplfull``, ``overlap_reset``
+     - Commands with the completion port held not ready, and reset while
+       commands are planned, written and queued
+
 Top-level churn stress
 ----------------------
 
@@ -69,3 +187,357 @@ it at that version. The test fails when a count is below its threshold.
 A result counts once for each kind of change in its window. Two results that
 both fall inside one command's move chain are accepted in either order,
 because the model does not order the commit changes of one chain.
+
+Features and corner cases
+-------------------------
+
+Each row names a feature or rule of the interface specification or a corner
+case named in the block's requirements, the tests that check it, and the cover points that
+show the stimulus reached it. Cover points are described in `Cover points`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Seven range modes on each range field, lookup side
+     - ``range_encoder``, ``key_builder``, ``top_ranges``, ``top_fields``
+     - ``lookup_modes_cg``
+   * - Seven range modes on each range field, rule side
+     - ``rule_expander``, ``rule_expander_w8``, ``top_ranges``,
+       ``top_fields``
+     - ``rule_modes_cg``
+   * - Match if and only if in range, [0, 65535], [1, 65534], chunk
+       boundaries crossed by one value, odd and even differences of the most
+       significant chunk
+     - ``rule_expander_w8``, ``rule_expander_w4``, ``top_ranges``,
+       ``model``, ``formal-expander``
+     - ``rule_modes_cg``, ``lookup_modes_cg``, ``expansion_cases_cg``
+   * - Every row of the two expansion case tables and of the partial
+       encoding, at each chunk size
+     - ``rule_expander``, ``rule_expander_w8``, ``rule_expander_w4``,
+       ``top_ranges``
+     - ``expansion_cases_cg``
+   * - CGFE at chunk 1 emits exactly the strings of SRGE, and CGFE never
+       needs more strings than DIRPE at its chunk or SRGE
+     - ``rule_expander_w8``, ``model``, ``top_churn_s1``
+     - ``rule_modes_cg``
+   * - Cross product of range fields, entry order
+     - ``rule_expander``, ``top_fields``
+     - ``count_during_emission``
+   * - Every completion status, per opcode, and the precedence of causes
+     - ``cmd_if``, ``top_status``, ``overlap_o3``
+     - ``completion_cg``
+   * - Malformed packets refused with FORMAT
+     - ``cmd_if``, ``top_status``
+     - ``unknown_opcode``, ``insert_too_short``, ``insert_too_long``,
+       ``insert_without_beats``, ``delete_with_beats``
+   * - Four commands in progress stop intake, completion port stalls
+     - ``cmd_if``, ``overlap_cplfull``
+     - ``intake_held_at_four``, ``completion_stall``
+   * - Insert placement, upward and downward chains, a chain to a region
+       edge, a long chain
+     - ``update_engine``, ``top_back2back``, ``top_delete_chain``
+     - ``upward_chain``, ``downward_chain``, ``split_chain``,
+       ``chain_to_region_end``, ``chain_to_region_start``, ``chain_cg``
+   * - Delete of a rule while lookups that hit it are in flight, with the
+       table full and a long move chain
+     - ``top_delete_chain``
+     - ``delete_under_lookups``, ``chain_cg``
+   * - Commit change in a lookup's slot, taking effect after that lookup
+     - ``search_arbiter``, ``match_resolver``, ``ordering``, ``top_stress``
+     - ``commit_in_lookup_slot``, ``commit_in_write_slot``
+   * - Write slots under a full lookup load, at most one in 16 cycles
+     - ``search_arbiter``, ``top_churn_s1``, ``formal-ordering``
+     - ``write_under_full_load``, ``write_held_by_spacing``,
+       ``write_then_lookups``
+   * - Limit of outstanding lookups, result-port stall, latency after the
+       stall
+     - ``search_arbiter``, ``result_queue``, ``top_stall``
+     - ``lookup_held_at_limit``, ``result_stall``,
+       ``stall_with_full_pipeline``, ``backlog_drains``
+   * - Reset in mid traffic
+     - ``top_reset``, ``overlap_reset``, ``cmd_if``, ``reg_block``
+     - ``reset_with_lookups``, ``reset_with_command``,
+       ``reset_with_entry_write``, ``reset_with_register_write``,
+       ``reset_with_result_stall``
+   * - A transfer in the first cycle after reset, on every port
+     - ``top_reset``, ``reset_sync``
+     - ``lookup_first_cycle``, ``command_first_cycle``,
+       ``register_write_first_cycle``, ``register_read_first_cycle``
+   * - Every register, read and written, and the refusal of every write to a
+       read-only or unmapped address
+     - ``reg_block``, ``top_profile``
+     - ``read_cg``, ``write_cg``, ``read_unmapped``, ``write_unmapped``,
+       ``write_no_strobe``
+   * - Every cause of a profile write refusal, and every profile register
+       refused and applied
+     - ``reg_block``, ``top_profile``
+     - ``profile_write_cg``, ``refused_rules_present``,
+       ``refused_command_in_progress``, ``refused_bank_order``,
+       ``refused_overlap``, ``refused_reserved_mode``,
+       ``refused_unplaced_word``
+   * - A profile write and a command header of the same profile in one cycle
+       and one cycle apart
+     - ``regs_pair``, ``top_write_offset``
+     - ``profile_write_meets_header``, ``profile_write_after_header``
+   * - An error in the cycle of the clear of its bit
+     - ``reg_block``
+     - ``error_clear_meets_error``
+   * - Disabled profile searches no bank
+     - ``key_builder``, ``top_disabled_region``
+     - ``disabled_profile_lookup``
+
+Cover points
+------------
+
+The cover points of the plan are SystemVerilog cover properties and
+covergroups in ``dv/cover``, bound into the RTL with ``bind`` so that no RTL
+file changes for them. Each unit that a test holds carries its own cover
+module, so a point counts whether a unit test or a top-level test reaches it.
+The profile write against a command header spans two units and is bound into
+``ila_top`` and into the register pair testbench, which holds the same two
+units. The covergroups read registered copies of the signals they sample, because
+Verilator 5.052 missed transfers when a covergroup sampled combinational
+signals directly at the clock edge. The cover properties written into the RTL
+with ``ILA_COVER`` are required to be hit as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Cover point
+     - Bound into
+     - Condition
+   * - ``lookup_modes_cg``
+     - ``ila_key_builder``
+     - A lookup of an enabled profile with range field 0, 1 or 2 in each of
+       the seven modes (21 bins)
+   * - ``disabled_profile_lookup``
+     - ``ila_key_builder``
+     - A lookup of a disabled profile
+   * - ``rule_modes_cg``
+     - ``ila_rule_expander``
+     - An insert taken with range field 0, 1 or 2 in each of the seven modes
+       (21 bins)
+   * - ``expansion_cases_cg``
+     - ``ila_rule_expander_gen``
+     - Each row of the DIRPE split, of the reflected case table (each of the
+       four regular cases a bin of its own) and of the partial encoding, as the
+       counting pass classifies a sub-range, at chunk 2 and 4 (18 bins each)
+       and at chunk 1 (16 bins, because the top chunks of a regular range
+       differ by one there)
+   * - ``count_during_emission``
+     - ``ila_rule_expander``
+     - The next rule is counted while the current rule emits its entries
+   * - ``completion_cg``
+     - ``ila_cmd_if``
+     - A completion transferred with each of the nine statuses, each status
+       that an insert can get and each that a delete can get
+   * - ``unknown_opcode``, ``insert_too_short``, ``insert_too_long``,
+       ``insert_without_beats``, ``delete_with_beats``
+     - ``ila_cmd_if``
+     - The last beat of a packet with an unknown opcode, an insert of fewer
+       or more than seven beats, an insert of one beat, a delete of more than
+       one beat
+   * - ``intake_held_at_four``, ``completion_stall``
+     - ``ila_cmd_if``
+     - A header offered while four commands are in progress, a completion
+       offered and not taken
+   * - ``commit_in_lookup_slot``, ``commit_in_write_slot``
+     - ``ila_search_arbiter``
+     - A commit change in the slot of a lookup or of an entry write
+   * - ``write_under_full_load``, ``write_held_by_spacing``,
+       ``write_then_lookups``
+     - ``ila_search_arbiter``
+     - An entry write taken while a lookup is offered, a write held by the
+       16-cycle spacing, lookups taken again in the cycle after a write slot
+   * - ``lookup_held_at_limit``
+     - ``ila_search_arbiter``
+     - A lookup offered while the limit of outstanding lookups is reached
+   * - ``result_stall``, ``stall_with_full_pipeline``, ``backlog_drains``
+     - ``ila_result_queue``
+     - A result offered and not taken, the same with 12 or more results
+       queued, two transfers in a row once such a backlog is released
+   * - ``read_cg``, ``write_cg``
+     - ``ila_reg_block``
+     - A read and a write taken at every mapped offset, the profile registers
+       of all four profiles (39 bins each)
+   * - ``read_unmapped``, ``write_unmapped``, ``write_no_strobe``
+     - ``ila_reg_block``
+     - A read or a write of an unmapped offset, a write with no byte strobe
+   * - ``profile_write_cg``
+     - ``ila_reg_block``
+     - Every profile register and every profile applied and refused, in the
+       cycle the write takes effect
+   * - ``refused_rules_present``, ``refused_command_in_progress``,
+       ``refused_bank_order``, ``refused_overlap``,
+       ``refused_reserved_mode``, ``refused_unplaced_word``
+     - ``ila_reg_block``
+     - A profile write refused for each cause, on its own where the check
+       order allows
+   * - ``error_clear_meets_error``
+     - ``ila_reg_block``
+     - A write of ``ERROR`` taken in the cycle in which a new error is set
+   * - ``upward_chain``, ``downward_chain``, ``split_chain``
+     - ``ila_update_engine_move``
+     - An insert that moves blocks above the gap only, below it only, or on
+       both sides
+   * - ``chain_to_region_end``, ``chain_to_region_start``
+     - ``ila_update_engine_move``
+     - A moved block placed against the last or the first entry of the region
+   * - ``chain_cg``
+     - ``ila_update_engine_move``
+     - Blocks moved by one insert: 1, 2 to 3, 4 to 7, and 8 or more (a long
+       chain)
+   * - ``reset_with_lookups``, ``reset_with_command``,
+       ``reset_with_entry_write``, ``reset_with_register_write``,
+       ``reset_with_result_stall``
+     - ``ila_top``
+     - ``rst_ni`` asserted while lookups are outstanding, a command is in
+       progress, an entry write waits, a profile write waits, or the result
+       port stalls
+   * - ``lookup_first_cycle``, ``command_first_cycle``,
+       ``register_write_first_cycle``, ``register_read_first_cycle``
+     - ``ila_top``
+     - A transfer on each input port in the first cycle out of reset
+   * - ``profile_write_meets_header``, ``profile_write_after_header``
+     - ``ila_top``, ``tb_regs_pair``
+     - A profile write taking effect in the cycle of, or the cycle after, a
+       header transfer for the same profile
+   * - ``delete_under_lookups``
+     - ``ila_top``
+     - The commit change of a delete accepted while lookups are outstanding
+
+Coverage
+--------
+
+``make coverage`` builds every unit and top-level test with Verilator line
+coverage and the cover points, runs each test once, merges the data of all
+tests and reports the RTL under ``rtl/`` alone. It fails when a test fails,
+when line or branch coverage is below 90%, when a cover point of
+``dv/cover`` or an ``ILA_COVER`` of the RTL is never hit, or when a test that
+runs RTL leaves no data. The coverage build lies in ``build/coverage``, apart
+from the build of ``make test``, and ``make coverage-report`` repeats the
+report on the data that the last run left.
+
+Verilator 5.052 (``--coverage-line``) gives two kinds of point, and the report
+gives both as Verilator's own summary counts them:
+
+* a line point for every block of statements: the body of an ``always``
+  block or a function, every ``case`` item, and both arms of an ``if`` that
+  has an ``else``,
+* a branch point for both arms of an ``if`` without an ``else`` (the implied
+  ``else`` is a point) and of every ``?:``.
+
+A point counts once, whatever instance, parameter values or test reached it.
+``verilator_coverage --write-info`` also writes the merged data as lcov
+records (``build/coverage/rtl.info``). Its ``DA`` records count source lines,
+and its ``BRDA`` records list the points of every line that carries more than
+one point, so its figures differ from the point counts. They are not used for
+the target. The annotated sources are left in ``build/coverage/annotate``.
+
+Excluded points are listed in ``flow/coverage_exclusions.tsv``, one row per
+source line with its reason. A row names the file, the point and the text of
+the line, so a row follows its line when code above it moves, and the report
+fails on a row that matches no point.
+
+Every line and branch point of the RTL is covered, and every cover point is
+hit, with 13 points excluded. Two tests failed in the measured run and left
+no data of their failing runs: ``test-ordering``, whose harness stops on the
+``a_write_alone`` check of the action fetch, and one seed of
+``test-update_engine_rate``, whose command rate is a known issue.
+
+.. list-table:: Points covered per RTL file, ``make coverage``
+   :header-rows: 1
+
+   * - RTL file
+     - Line points
+     - Branch points
+   * - ``ila_action_fetch.sv``
+     - 3/3
+     - 6/6
+   * - ``ila_cmd_if.sv``
+     - 21/21
+     - 26/26
+   * - ``ila_delay.sv``
+     - 4/4
+     - 6/6
+   * - ``ila_fifo.sv``
+     - 3/3
+     - 14/14
+   * - ``ila_key_builder.sv``
+     - 11/11
+     - 12/12
+   * - ``ila_match_resolver.sv``
+     - 20/20
+     - 22/22
+   * - ``ila_range_encoder.sv``
+     - 8/8
+     - 4/4
+   * - ``ila_reg_block.sv``
+     - 65/65
+     - 46/46
+   * - ``ila_reset_sync.sv``
+     - 1/1
+     - 2/2
+   * - ``ila_result_queue.sv``
+     - none
+     - 2/2
+   * - ``ila_rule_expander.sv``
+     - 40/40
+     - 58/58
+   * - ``ila_rule_expander_buffer.sv``
+     - 1/1
+     - 2/2
+   * - ``ila_rule_expander_emit.sv``
+     - 17/17
+     - 18/18
+   * - ``ila_rule_expander_gen.sv``
+     - 43/43
+     - 40/40
+   * - ``ila_search_arbiter.sv``
+     - 8/8
+     - 14/14
+   * - ``ila_sram_sp.sv``
+     - 11/11
+     - 28/28
+   * - ``ila_update_engine.sv``
+     - 1/1
+     - 6/6
+   * - ``ila_update_engine_links.sv``
+     - 2/2
+     - 12/12
+   * - ``ila_update_engine_map.sv``
+     - 16/16
+     - 32/32
+   * - ``ila_update_engine_move.sv``
+     - 31/31
+     - 38/38
+   * - ``ila_update_engine_order.sv``
+     - 4/4
+     - 4/4
+   * - ``ila_update_engine_plan.sv``
+     - 30/30
+     - 60/60
+   * - ``ila_update_engine_plan_stage.sv``
+     - 28/28
+     - 36/36
+   * - ``ila_update_engine_space.sv``
+     - 13/13
+     - 17/17
+   * - ``ila_update_engine_write_stage.sv``
+     - 16/16
+     - 36/36
+   * - All
+     - 397/397
+     - 541/541
+
+``make coverage`` is the instrumented run of the whole test list followed by
+the report. It prints the same pass and fail count as ``make test`` and can
+stand in its place, so a flow that runs it runs every test once. The
+instrumentation costs about 45% more processor time than ``make test``
+(22.8 against 15.4 minutes of user and system time on a run of 31 tests, both with
+``JOBS=2 TEST_JOBS=2`` on a shared machine).
