@@ -539,5 +539,5 @@ no data of their failing runs: ``test-ordering``, whose harness stops on the
 the report. It prints the same pass and fail count as ``make test`` and can
 stand in its place, so a flow that runs it runs every test once. The
 instrumentation costs about 45% more processor time than ``make test``
-(22.8 against 15.4 minutes of user and system time on a run of 31 tests, both with
-``JOBS=2 TEST_JOBS=2`` on a shared machine).
+(22.8 against 15.4 minutes of user and system time on a run of 31 tests,
+both with ``JOBS=2 TEST_JOBS=2`` on a shared machine).
