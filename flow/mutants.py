@@ -14,6 +14,7 @@ import time
 
 TABLE = "flow/mutants.tsv"
 WAIVERS = "flow/mutants_waivers.tsv"
+RETIRED = "flow/mutants_retired.txt"
 HEADER = [
     "# Deliberate test bugs. Every row is a one-line fault that is applied to a copy of the",
     "# RTL under the build folder, never to the product, and must make its test fail.",
@@ -269,7 +270,13 @@ def shuffled(items, seed, scratch):
 
 def draw(args):
     rows = read_table()
-    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+    # ids of rows that left the table are never given out again
+    retired = []
+    if os.path.exists(RETIRED):
+        with open(RETIRED) as handle:
+            retired = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(name[1:]) for name in retired],
+                  default=0) + 1
     added = 0
     for unit, (_, share, control_share) in UNITS.items():
         files = unit_files(unit)
@@ -470,11 +477,14 @@ def prune(args):
                     mutant, _, result = line.split("\t")[:3]
                     results[mutant] = result
     kept = []
-    for row in rows:
-        if locate(row) is None or results.get(row["id"]) == "nobuild":
-            print(f"{row['id']} leaves the table: {'no build' if locate(row) else 'line gone'}")
-        else:
-            kept.append(row)
+    with open(RETIRED, "a") as retired:
+        for row in rows:
+            if locate(row) is None or results.get(row["id"]) == "nobuild":
+                reason = "no build" if locate(row) else "line gone"
+                print(f"{row['id']} leaves the table: {reason}")
+                retired.write(f"{row['id']}\t{reason}\t{row['file']}:{row['line']}\n")
+            else:
+                kept.append(row)
     write_table(kept)
 
 
