@@ -363,7 +363,8 @@ def make_tree(destination):
         shutil.rmtree(destination)
     os.makedirs(os.path.join(destination, "build"))
     for entry in sorted(os.listdir(".")):
-        if entry in (".git", "build"):
+        # every build folder stays out, whatever BUILD names it
+        if entry == ".git" or entry.startswith("build"):
             continue
         if os.path.isdir(entry):
             shutil.copytree(entry, os.path.join(destination, entry),
