@@ -287,8 +287,10 @@ module ila_cmd_if
   `ILA_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_cpl_tvalid_known, cpl_tvalid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(a_cmd_status_known, cmd_valid_o ? {cmd_o.opcode, cmd_o.raw_opcode, cmd_o.status,
-                                                     cmd_o.profile, cmd_o.rule} : '0, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(
+      a_cmd_status_known,
+      cmd_valid_o ? {cmd_o.opcode, cmd_o.raw_opcode, cmd_o.status, cmd_o.profile, cmd_o.rule} : '0,
+      clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_cpl_known, cpl_tvalid_o ? cpl_tdata_o : '0, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cmd_in_held, cmd_tvalid_i, cmd_tready_o, {cmd_tdata_i, cmd_tlast_i}, clk_i,
                      rst_ni)

@@ -118,7 +118,7 @@ module ila_sram_sp #(
     assign read_word = row_rdata[read_row_qq];
     assign rdata_o   = read_qq ? read_word[Width-1:0] : hold_q;
   end else begin : g_flops
-    logic [Width-1:0] words_q [Depth];
+    logic [Width-1:0] words_q[Depth];
     logic req_q;
     logic we_q;
     logic [AddrW-1:0] addr_q;
@@ -157,7 +157,7 @@ module ila_sram_sp #(
     assign rdata_o = rdata_q;
   end
 `else
-  logic [Width-1:0] words_q [Depth];
+  logic [Width-1:0] words_q[Depth];
   logic req_q;
   logic we_q;
   logic [AddrW-1:0] addr_q;
