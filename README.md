@@ -64,37 +64,58 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and the mutants of the units
-whose own tests pass. `make formal`, `make synth`, `make pnr` and `make gls`
-run outside CI.
+It runs `make lint` (Verilator `-Wall` and slang on every shipped build and
+the testbenches), `make elab`, `make formal-ci`, `make mutants` and
+`make coverage`. The coverage run is the test run: it builds every unit and
+top-level test once with Verilator line and branch coverage, runs them, prints
+the pass and fail count of `make test`, and then reports the RTL under `rtl/`
+alone. `make test` runs the same tests without coverage. `make formal` (every
+proof, including the long ones), `make synth`, `make pnr` and `make gls` run
+outside CI.
 
 ## Measured results
 
 Each figure names the make target that measured it. Figures from a simulation
-are cycle counts converted at 450 MHz.
+are cycle counts converted at 450 MHz. The measured churn is the workload that
+the specification fixes, on three seeds of 1,000 commands each after the fill.
 
-| Target | Requirement | Measured | Make target |
+| Target | Requirement | Measured (worst seed) | Make target |
 |---|---|---|---|
-| Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9420 | `make test-top_churn` |
-| Lookup latency, key to result | at most 16 cycles | not measured at 14 cycles yet (see the known issues) | `make test-top_churn` |
-| Latency once the result port is ready again after a stall | fixed latency | not measured at 14 cycles yet (see the known issues) | `make test-top_stall` |
-| Mixed two-field rule commands under churn | at least one million a second | 1.023 million (120 OK commands, 0 refused, over 52,790 cycles) | `make test-top_churn` |
-| The same on a 4,000-command churn at the update engine | at least one million a second | 443.9 cycles per command, 1.01 million a second | `make test-update_engine_rate` |
-| CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn` |
+| Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9409, 0.9417, 0.9415 | `make test-top_churn_s1` to `_s3` |
+| Lookup latency, key to result | at most 16 cycles | 14 cycles on every result while the result port is ready | every top-level test, `make test-top_churn_s1` to `_s3` |
+| Latency once the result port is ready again after a stall | fixed latency | 14 cycles | `make test-top_stall` |
+| Mixed two-field rule commands under churn | at least one million a second | 1.007, 1.325 and 1.216 million (446.9, 339.7 and 370.2 cycles per command), no refusal | `make test-top_churn_s1` to `_s3` |
+| The same on the update engine's own churn, five seeds of 4,000 commands | at least one million a second | 0.943 million on seed 11 (477.3 cycles per command), 1.07 to 1.27 million on the other four | `make test-update_engine_rate` |
+| CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn_s1` to `_s3` |
 | CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
 
-The entry writes per insert on the churn are about 50 (15 of them the rule's
-own entries), which the command rate depends on. Both command-rate figures
-clear the target by only 1 to 2.3%.
+The churn spends 16.9 to 17.2 cycles per entry write against the 16 that the
+write-slot spacing allows. The update engine plans the next command while the
+previous insert writes, which took its own churn from 17.1 to 16.8 cycles per
+write on the same seeds. What is left of the command rate is set by the move
+writes of the placement, 56.8 writes per insert on seed 11 of the engine's
+churn, which needs about 454 cycles per command even at one write every 16
+cycles.
 
-Formal results, from runs outside CI:
+The top-level churn stress (`make test-top_stress`) aims its lookups at the
+rules that the commands insert, delete and move. Its thresholds and figures
+are in `doc/verification.rst`.
+
+Coverage (`make coverage`): every line and branch point of the RTL under
+`rtl/` is hit, and so is every cover point of the test plan. The counting
+method, the exclusions with their reasons and the figures are in
+`doc/verification.rst`.
+
+Formal results (`formal/README.rst` gives every task with its engine, depth
+and time):
 
 | Property | Result | Make target |
 |---|---|---|
-| Encoded value matches an emitted string exactly when it lies in the range, every range and mode at 8-bit fields | proven to the bound of the longest expansion of each mode (depth 29 for chunk 4, 47 for chunk 2, 71 to 75 for chunk 1) | `make formal-expander` |
-| In-order results and the 13-lookup limit on the 16-entry table | no counterexample to depth 30 | `make formal-ordering` |
-| Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ordering` |
-| Write-slot spacing | proven for every depth | `make formal-ordering` |
+| Encoded value matches an emitted string exactly when it lies in the range, every range and mode at 8-bit fields | no counterexample to the depth of the longest expansion of each mode, except CGFE at chunk 1, whose 8-bit task has not finished | `make formal-expander` |
+| The same at 4-bit fields, every mode | no counterexample to the longest expansion | `make formal-ci` |
+| In-order results and the 15-lookup limit on the 16-entry table | no counterexample to depth 32 | `make formal-ci` |
+| Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ci` |
+| Write-slot spacing | proven for every depth | `make formal-ci` |
 
 `make synth` maps the design to ASAP7 hierarchically. Every module above
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
@@ -127,8 +148,9 @@ the resolver's hit register +1,649.5 ps. The update engine in this netlist
 still expects a one-cycle RAM read (see the known issues).
 
 Units synthesized alone (`make synth SYNTH_DESIGN=<module>`). The rows of the
-action fetch and the match resolver come from the hierarchical flow, the
-others from the earlier flat flow:
+action fetch, match resolver, rule expander and update engine come from the
+hierarchical flow on the current RTL, the others from the earlier flat flow
+on RTL that has not changed since:
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
@@ -137,16 +159,21 @@ others from the earlier flat flow:
 | `ila_match_resolver` | 100,127 | 0 | +1,536.7 |
 | `ila_action_fetch` | 2,571 | 8 | +1,441.3 |
 | `ila_result_queue` | 10,334 | 0 | +1,212.7 |
-| `ila_rule_expander` | 61,637 | 0 | +1,091.8 |
-| `ila_update_engine` | 105,614 | 88 | -1,479.3 (before the registered RAM wrapper, see the known issues) |
+| `ila_rule_expander` | 65,537 | 0 | +1,093.2 |
+| `ila_update_engine` | 119,530 | 88 | +753.6 |
 | `ila_cmd_if` | 5,610 | 0 | +1,072.8 |
 | `ila_reg_block` | 9,098 | 0 | +913.9 |
+
+The update engine met the clock once the RAM wrapper registered its request,
+write enable, address and write data per macro row. Before that, one
+unbuffered gate drove the write enable of all 76 entry-mirror macros and the
+engine missed 2,222 ps by 1,479.3 ps. Its worst path now runs from
+`commit_ready_i` into the free-count register.
 
 Before placement, hold is checked only at the TCAM inputs, with an ideal
 clock (+82.5 ps).
 
-The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv` kills 29
-and waives one (`make mutants`).
+MUTANTS_PLACEHOLDER
 
 ## Layout and gate-level results
 
