@@ -87,7 +87,7 @@ O1 to O4. The last column names the test or run that covers the case.
      - moderate
      - A reduced configuration (``ILA_SMALL_TABLE``) narrows the key and the
        action and shortens the write spacing for the proofs.
-     - ``make formal-ordering`` (order bounded at 30 cycles, atomicity at
+     - ``make formal-ordering`` (order bounded at 32 cycles, atomicity at
        25, write spacing proven unbounded), ``make test-ordering``
    * - R8
      - Neighbour and free-entry searches cross region edges, so a rule of
