@@ -470,6 +470,12 @@ module ila_update_engine_plan
               done_q && !downward_q |-> up_need_q + down_need_q == (gap_fits ? '0 : short_q),
               clk_i, rst_ni)
 
+  // walk results are set only where the walk produces them
+  `ILA_ASSERT(a_data_after_read, data_valid_q |-> $past(read_valid_q), clk_i, rst_ni)
+  `ILA_ASSERT(a_ran_out_at_end, $rose(ran_out_q) |-> $past(walk_end), clk_i, rst_ni)
+  `ILA_ASSERT(a_early_at_stop, $rose(stopped_early_q) |-> $past
+                               ((state_q == PLAN_WALK) && link_valid_q && !walk_on), clk_i, rst_ni)
+
   `ILA_COVER(c_downward, done_q && downward_q, clk_i, rst_ni)
   `ILA_COVER(c_second_pass, state_q == PLAN_UP_END && retry && !second_pass_q, clk_i, rst_ni)
   `ILA_COVER(c_early_stop, walk_end && early_q, clk_i, rst_ni)
