@@ -6,11 +6,6 @@ GLS_TB := dv/gls/ila_gls_tb.sv
 GLS_GEN := dv/gls/gls_case.py
 GLS_SEED ?= 0x5EED0C15
 
-# GLS_TABLE=layout runs the quarter-depth banks of ILA_LAYOUT_TABLE
-GLS_TABLE ?= full
-GLS_LAYOUT = $(filter layout,$(GLS_TABLE))
-GLS_CASE_ARGS = --seed $(GLS_SEED) $(if $(GLS_LAYOUT),--bank-entries 256)
-
 # Icarus skips the concurrent assertions of the TCAM model and keeps its immediate ones.
 # It reads the netlist of `make synth`, which is not rebuilt here.
 .PHONY: gls gls-rtl
@@ -18,8 +13,8 @@ gls:
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(GLS_DIR)
-	$(PYTHON) $(GLS_GEN) $(GLS_CASE_ARGS) -o $(GLS_DIR)/gls.case
-	iverilog -g2012 -gsupported-assertions -I rtl $(if $(GLS_LAYOUT),-DILA_LAYOUT_TABLE) -s ila_gls_tb -o $(GLS_DIR)/ila_gls_tb.vvp \
+	$(PYTHON) $(GLS_GEN) --seed $(GLS_SEED) -o $(GLS_DIR)/gls.case
+	iverilog -g2012 -gsupported-assertions -I rtl -s ila_gls_tb -o $(GLS_DIR)/ila_gls_tb.vvp \
 		$(GLS_MODELS) $(GLS_NETLIST) $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v \
 		$(GLS_TB) > $(GLS_DIR)/compile.log 2>&1 || { tail -n 20 $(GLS_DIR)/compile.log; exit 1; }
 	@start=$$(date +%s); vvp -n $(GLS_DIR)/ila_gls_tb.vvp +case=$(GLS_DIR)/gls.case > $(GLS_DIR)/gls.log 2>&1; \
@@ -29,8 +24,8 @@ gls:
 # the same testbench and case on the RTL in Verilator
 gls-rtl:
 	@mkdir -p $(GLS_DIR)
-	$(PYTHON) $(GLS_GEN) $(GLS_CASE_ARGS) -o $(GLS_DIR)/gls.case
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps $(if $(GLS_LAYOUT),+define+ILA_LAYOUT_TABLE) -f $(RTL_F) -f $(MODEL_F) $(GLS_TB) \
+	$(PYTHON) $(GLS_GEN) --seed $(GLS_SEED) -o $(GLS_DIR)/gls.case
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) $(GLS_TB) \
 		--top-module ila_gls_tb --Mdir $(GLS_DIR)/rtl_obj -o ila_gls_tb > $(GLS_DIR)/rtl_build.log 2>&1 || \
 		{ tail -n 20 $(GLS_DIR)/rtl_build.log; exit 1; }
 	@$(GLS_DIR)/rtl_obj/ila_gls_tb +case=$(GLS_DIR)/gls.case +verilator+rand+reset+2 \

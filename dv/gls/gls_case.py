@@ -87,22 +87,11 @@ def build(seed):
     return s
 
 
-def reduce_table(bank_entries):
-    """Model the layout table of the RTL, whose banks have fewer entries."""
-    dev.BANK_ENTRIES = bank_entries
-    dev.NUM_ENTRIES = dev.NUM_BANKS * bank_entries
-    dev.CONFIG_VALUE = (dev.CONFIG_VALUE & ~(0xFFF << 8)) | (bank_entries << 8)
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("-o", "--output", required=True, help="case file to write")
     parser.add_argument("--seed", type=lambda text: int(text, 0), default=SEED)
-    parser.add_argument("--bank-entries", type=int, default=dev.BANK_ENTRIES,
-                        help="entries per bank of the netlist")
     args = parser.parse_args()
-    if args.bank_entries != dev.BANK_ENTRIES:
-        reduce_table(args.bank_entries)
     text = build(args.seed).writer.text()
     for line in text.splitlines():
         if line.startswith("exp ") and not line.startswith("exp 1 "):

@@ -160,13 +160,13 @@ the separate minimum and maximum delays of the SDC on every port.
 parasitics, and `syn/pnr_check.py` fails the run on any violation and on any
 figure that is missing or cannot be parsed.
 
-Units past about 40,000 cells are laid out smaller. `ila_match_resolver` and
-`ila_update_engine` are built with `ILA_LAYOUT_TABLE`, which keeps eight banks
-but gives each 256 entries instead of 1,024. At that size they synthesize to
-24,182 cells and to 40,361 cells with 22 RAM macros. The rule expander is laid
-out as its three submodules (`ila_rule_expander_gen`, `_buffer` and `_emit`,
-6,538, 31,065 and 17,050 cells), so the logic of its top module is not laid
-out. Every other unit is laid out whole.
+Units past about 40,000 cells are laid out smaller. `ila_match_resolver`
+(100,556 cells in the full top) is built with `ILA_LAYOUT_TABLE`, which keeps
+eight banks but gives each 256 entries instead of 1,024, and then synthesizes
+to 26,694 cells. The rule expander is laid out as its three submodules
+(`ila_rule_expander_gen`, `_buffer` and `_emit`, with 6,732, 30,694 and 17,056
+cells in the top), so the 12,073 cells of its top module are not laid out.
+Every other unit except the update engine is laid out whole.
 
 Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
 because the lookup and command units have more ports than one layer pair holds
@@ -180,10 +180,13 @@ allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`).
 | `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | `make pnr-ila_result_queue` |
 
 Cells and area are those after routing, with buffers, tap and tie cells but
-without fillers. Run times are on 3 threads of a shared 8-core machine. The
-`ila_result_queue` run was made from the previous config, whose pins sat on M4
-and M5 only, and its corner figures were read from it afterwards by
-`syn/pnr_corners.tcl`.
+without fillers. Run times are on 3 threads of a shared 8-core machine. Both
+runs were made before the 14-cycle lookup pipeline was merged. The RTL of
+`ila_cmd_if` has not changed since. `ila_result_queue.sv` has changed in two
+lines, and its run was made from the previous config, whose pins sat on M4 and
+M5 only, with the corner figures read from it afterwards by
+`syn/pnr_corners.tcl`. The other units have not been laid out yet (see the
+known issues).
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -193,16 +196,14 @@ clock edge and checks that every ready and valid output is low in reset and
 known in every cycle after it. It then plays a case that `dv/gls/gls_case.py`
 writes from the reference model, in which register accesses, commands and
 lookups never share a window, and compares every register read and response,
-every completion and every result with the model and the latency of every
-lookup with the specification's. `make gls-rtl` runs the same testbench and
-case on the RTL in Verilator, and `GLS_TABLE=layout` runs either at the
-quarter-depth table of `ILA_LAYOUT_TABLE`. Icarus does not evaluate the
+every completion and every result with the model, and the latency of every
+lookup with the specification's 14 cycles. `make gls-rtl` runs the same
+testbench and case on the RTL in Verilator. Icarus does not evaluate the
 concurrent assertions of the TCAM model, only its known-value checks.
 
-| Netlist | Cells | Case | Result | Run time | Make target |
-|---|---|---|---|---|---|
-| `ila_top` with `ILA_LAYOUT_TABLE` | 199,424 and 24 RAM macros | 300 lookups, 14 commands, 26 register accesses, 1,468 cycles | pass | 28 s to compile, 4 min to run | `make gls GLS_TABLE=layout` |
-| `ila_top` RTL in Verilator | | the same at full size, 1,470 cycles | pass | under 1 s after a 50 s build | `make gls-rtl` |
+| Design | Case | Result | Run time | Make target |
+|---|---|---|---|---|
+| `ila_top` RTL in Verilator | 300 lookups, 14 commands, 26 register accesses, 1,494 cycles | pass | 1.5 min with the build | `make gls-rtl` |
 
 ## Known issues
 
@@ -224,11 +225,25 @@ Each line gives the issue and its reason.
   has not been rerun since. Inside the full top its worst path has +902.9 ps.
   The failing net then was the write enable of the entry mirror, one
   unbuffered gate driving the 76 macros and the read-hold register.
-- `make pnr` has not been run. The full top cannot be laid out as it stands,
-  because the TCAM macro has no layout view, so the target lays out units from
-  one config and SDC. The input and output delays in the SDC (20% of the
-  period) are a budget of the block's own, not one given by an integrator.
-- The gate-level check of the synthesized netlist in Icarus has not been run.
+- `make pnr` has passed on two units only (table above), both from the RTL as
+  it was before the 14-cycle pipeline. `ila_reg_block`, `ila_search_arbiter`,
+  `ila_key_builder`, `ila_action_fetch`, the reduced `ila_match_resolver` and
+  the three rule expander submodules have not finished a layout yet. The first
+  `ila_search_arbiter` run stopped in CTS when hold repair reached the
+  resizer's buffer limit (1,461 buffers), and with the raised limit it
+  inserted 3,579 hold buffers on 1,340 endpoints, more than its own 4,412
+  cells. Its routed result is not in yet.
+- `ila_update_engine` has no layout. It stays past 40,000 cells at reduced
+  depth (57,475 cells and 22 RAM macros at 256 entries per bank, 45,730 at
+  128), because its rule map alone is 89,809 cells at full size and much of
+  the rest does not scale with the table. It must be split into its
+  submodules for layout, which has not been done.
+- The full top cannot be laid out as it stands, because the TCAM macro has no
+  layout view, so paths between units are timed only by `make synth`. The
+  input and output delays in the SDC (20% of the period, 44 ps and 0 ps
+  minimum) are a budget of the block's own, not one given by an integrator.
+  The low input minimum is what makes every registered input need hold
+  buffers in layout.
 - Known-value (X) checks run in no CI flow. Verilator simulates two states,
   so those checks are compiled out of Verilator builds, and they take effect
   only in a four-state simulator.
