@@ -197,12 +197,15 @@ known in every cycle after it. It then plays a case that `dv/gls/gls_case.py`
 writes from the reference model, in which register accesses, commands and
 lookups never share a window, and compares every register read and response,
 every completion and every result with the model, and the latency of every
-lookup with the specification's 14 cycles. `make gls-rtl` runs the same
-testbench and case on the RTL in Verilator. Icarus does not evaluate the
-concurrent assertions of the TCAM model, only its known-value checks.
+lookup with the specification's 14 cycles. The TCAM model starts with random
+contents. The run takes about nine minutes, so it is kept outside CI.
+`make gls-rtl` runs the same testbench and case on the RTL in Verilator.
+Icarus does not evaluate the concurrent assertions of the TCAM model, only its
+known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
+| `ila_top` netlist of `make synth`, 382,386 cells, 96 RAM macros and 8 TCAM models | 300 lookups, 14 commands, 26 register accesses, 1,494 cycles | pass, every control output known from reset on | 1 min to compile, 8.1 min to run | `make synth`, then `make gls` |
 | `ila_top` RTL in Verilator | 300 lookups, 14 commands, 26 register accesses, 1,494 cycles | pass | 1.5 min with the build | `make gls-rtl` |
 
 ## Known issues
@@ -238,6 +241,10 @@ Each line gives the issue and its reason.
   128), because its rule map alone is 89,809 cells at full size and much of
   the rest does not scale with the table. It must be split into its
   submodules for layout, which has not been done.
+- The gate-level check is one case on one seed. Every ready input is held
+  high, and no lookup is in flight while a command changes the table, so
+  backpressure, updates under traffic and a reset in mid-traffic are checked
+  at the RTL only.
 - The full top cannot be laid out as it stands, because the TCAM macro has no
   layout view, so paths between units are timed only by `make synth`. The
   input and output delays in the SDC (20% of the period, 44 ps and 0 ps
