@@ -411,6 +411,87 @@ with ``ILA_COVER`` are required to be hit as well.
      - ``ila_top``
      - The commit change of a delete accepted while lookups are outstanding
 
+Formal proofs
+-------------
+
+SymbiYosys proves two groups of properties at small sizes. The expansion proof
+shows, for one insert of range field 0 with any range and value at 8-bit
+fields, that the encoded value matches one of the rule's emitted entries
+exactly when it lies in the range, that the header has status OK, and that
+the last entry leaves within the longest expansion of the mode. The ordering
+proof runs the lookup path on the 16-entry table (``ILA_SMALL_TABLE``) and
+shows that results leave in acceptance order and on time, that no more than
+15 lookups are outstanding, that a result reflects the table as it stood when
+its lookup was accepted, and that write slots are spaced and taken on time.
+The harnesses, their environments and the reasons for every bound are
+described in the *Formal proofs* and *Ordering and atomicity proof* READMEs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property group
+     - Engine
+     - Depth
+     - Result
+     - Make target
+   * - Expansion, chunk 1 modes at 8 bits
+     - ``abc bmc3``
+     - 71 to 75
+     - ``prefix`` and ``srge``: no counterexample, complete for the mode. ``cgfe1``: unfinished in the recorded run
+     - ``make formal-expander``
+   * - Expansion, chunk 2 and 4 modes at 8 bits
+     - ``abc bmc3``
+     - 47 and 29
+     - no counterexample, complete for the mode
+     - ``make formal-ci``
+   * - Expansion, every mode at 4 bits
+     - ``abc bmc3``
+     - 18 to 40
+     - no counterexample, complete for the mode
+     - ``make formal-ci``
+   * - In-order results and the limit of 15 outstanding lookups
+     - ``abc bmc3``
+     - 32
+     - no counterexample
+     - ``make formal-ci``
+   * - Commit atomicity
+     - ``abc bmc3``
+     - 25
+     - no counterexample
+     - ``make formal-ci``
+   * - Write-slot spacing
+     - ``abc pdr``
+     - unbounded
+     - proven
+     - ``make formal-ci``
+   * - Reachability of four cover points
+     - ``smtbmc bitwuzla``
+     - 28
+     - all reached
+     - ``make formal-ci``
+
+An expansion is a fixed sequence of cycles decided by its range, and the
+proof asserts that it ends by the longest expansion of its mode, so a depth
+past that point completes the proof for every range. The ordering tasks are
+bounded. At depth 32 the order task holds 15 lookups accepted back to
+back with all their results, and the first cycle at the limit of 15
+outstanding lookups. At depth 25 the atomicity task checks
+every lookup accepted up to cycle 9, which holds an insert, a move and a
+delete whose entry is written again, with lookups before, with and after each
+commit change.
+
+CI runs ``make formal-ci``, which holds every task except the three chunk-1
+modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``). Those took 1,320 and
+3,084 seconds for the first two on the same machine and run in
+``make formal``. CI proves the chunk-1 modes at 4-bit
+fields only. On 2 jobs ``make -j 2 formal-ci`` took 705 seconds of wall-clock
+time on a shared 8-core machine under a load average of 12 to 18.
+
+Every property is also a concurrent assertion of the same expression in its
+harness, and the Verilator tests ``expansion`` and ``ordering`` compile the
+harnesses and run them on random stimulus (``make test-expansion``,
+``make test-ordering``).
+
 Coverage
 --------
 

@@ -173,7 +173,12 @@ engine missed 2,222 ps by 1,479.3 ps. Its worst path now runs from
 Before placement, hold is checked only at the TCAM inputs, with an ideal
 clock (+82.5 ps).
 
-MUTANTS_PLACEHOLDER
+The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv`
+(`make mutants`) kills 29, and one (m039 of the match resolver) is waived
+with its reason in `flow/mutants_waivers.tsv`. The draw after the engine and
+resolver changes replaced five rows whose lines were gone, and three of the
+new planner rows (m041 to m043) survived the first run. They are killed by
+assertions added to the planner on the registers that they change.
 
 ## Layout and gate-level results
 
@@ -313,4 +318,10 @@ Each line gives the issue and its reason.
 - The mutant table was drawn for the first time while the units were still
   changing and committed after those runs. Every row drawn since was
   committed before its run.
+- Mutants m041 to m043 are caught only by assertions on internal registers
+  of the planner. m042 and m043 set registers that the planner overwrites
+  before it reads them, so no check at the ports could tell them from the
+  RTL, and m041 differs at the ports only when a plan starts in the first
+  cycle after reset, which the engine never does. An equivalence proof of
+  m042 and m043 was started with SymbiYosys and stopped without a result.
 - CI_TIME_PLACEHOLDER
