@@ -134,18 +134,19 @@ The synchronized reset is one net of about 50,000 pins, which only placement
 buffers. Before placement its driving gate is given the delay of a five-level
 buffer tree (250 ps) and a 40 ps slew (`syn/sta.tcl`). Without this the single
 small gate driving it shows about 103 ns. The worst path through the reset
-into a data pin then has +955.3 ps, so the tree can be about 900 ps slower
-than estimated before that path fails.
+into a data pin then has +834.6 ps, the worst of the top, so the tree can be
+about 800 ps slower than estimated before that path fails.
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 373,123 | 372,613 | 96 | 8 | +837.3 | `make synth` |
+| `ila_top` | 382,386 | 373,874 | 96 | 8 | +834.6 | `make synth` |
 
-The area includes the 96 RAM macros (3,354 um2 each). The worst path of the
-top runs from `cpl_tready_i` into a counter of the register block. The worst
-path into a TCAM pin has +1,768.8 ps, and the worst from a TCAM hit vector to
-the resolver's hit register +1,649.5 ps. The update engine in this netlist
-still expects a one-cycle RAM read (see the known issues).
+The run took 23 minutes on four threads of a shared machine. The area
+includes the 96 RAM macros (3,354 um2 each). The worst path of the top runs
+from the synchronized reset through the update engine's write stage into a
+free-count register of its space tracker, with the reset tree estimate above.
+The worst path into a TCAM pin has +1,759.5 ps, and the worst from a TCAM hit
+vector to the resolver's hit register +1,649.5 ps.
 
 Units synthesized alone (`make synth SYNTH_DESIGN=<module>`). The rows of the
 action fetch, match resolver, rule expander and update engine come from the
