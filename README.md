@@ -211,6 +211,7 @@ allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`).
 |---|---|---|---|---|---|---|---|---|---|---|
 | `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | `make pnr-ila_cmd_if` |
 | `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | `make pnr-ila_result_queue` |
+| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | `make pnr-ila_reg_block` |
 
 Cells and area are those after routing, with buffers, tap and tie cells but
 without fillers. Run times are on 3 threads of a shared 8-core machine. Both
@@ -218,7 +219,9 @@ runs were made before the 14-cycle lookup pipeline was merged. The RTL of
 `ila_cmd_if` has not changed since. `ila_result_queue.sv` has changed in two
 lines, and its run was made from the previous config, whose pins sat on M4 and
 M5 only, with the corner figures read from it afterwards by
-`syn/pnr_corners.tcl`. The other units have not been laid out yet (see the
+`syn/pnr_corners.tcl`. The `ila_reg_block` run was cut at routing when the
+disk of the machine filled and was resumed from its global route, and its RTL
+has not changed since. The other units have not been laid out yet (see the
 known issues).
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
@@ -259,8 +262,7 @@ Each line gives the issue and its reason.
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
-- `make pnr` has passed on two units only (table above), both from the RTL as
-  it was before the 14-cycle pipeline. `ila_reg_block`, `ila_search_arbiter`,
+- `make pnr` has passed on three units only (table above). `ila_search_arbiter`,
   `ila_key_builder`, `ila_action_fetch`, the reduced `ila_match_resolver` and
   the three rule expander submodules have not finished a layout yet. The first
   `ila_search_arbiter` run stopped in CTS when hold repair reached the
