@@ -73,6 +73,12 @@ alone. `make test` runs the same tests without coverage. `make formal` (every
 proof, including the long ones), `make synth`, `make pnr` and `make gls` run
 outside CI.
 
+A run of `.ci/run` on a fresh clone with an empty HOME took 1,156 s on an
+8-core machine that was also running other work: lint 3 s, elab 14 s,
+`make formal-ci` 233 s, mutants 506 s and the coverage run 400 s. CI has not
+been timed as a whole on two cores. There `make formal-ci` took 705 s and
+`make coverage` about 20 minutes, each on two jobs of a loaded machine.
+
 ## Measured results
 
 Each figure names the make target that measured it. Figures from a simulation
@@ -327,4 +333,3 @@ Each line gives the issue and its reason.
   RTL, and m041 differs at the ports only when a plan starts in the first
   cycle after reset, which the engine never does. An equivalence proof of
   m042 and m043 was started with SymbiYosys and stopped without a result.
-- CI_TIME_PLACEHOLDER
