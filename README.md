@@ -262,8 +262,11 @@ Each line gives the issue and its reason.
   insert, most of them moves, so even one write every 16 cycles would give
   about 454 cycles per command. The placement policy of the specification
   sets the figure, not the engine's timing. The test is listed in
-  `KNOWN_FAILING` and does not fail CI. The three seeds of the measured
-  top-level churn pass, the worst (`make test-top_churn_s1`) by only 0.7%.
+  `KNOWN_FAILING` and does not fail CI. The earlier form of the test ran one
+  churn and passed at 443.9 cycles per command. The five-seed form replaced
+  it, and its seed 11 also fails on the engine from before the overlap
+  (485.5). The three seeds of the measured top-level churn pass, the worst
+  (`make test-top_churn_s1`) by only 0.7%.
 - The slack of the full top rests on an estimate of the reset buffer tree
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
@@ -333,3 +336,8 @@ Each line gives the issue and its reason.
   RTL, and m041 differs at the ports only when a plan starts in the first
   cycle after reset, which the engine never does. An equivalence proof of
   m042 and m043 was started with SymbiYosys and stopped without a result.
+- The top-level churn stress does not read the LOOKUPS and HITS counters,
+  because the number of lookups it sends is known only at run time.
+- Starting the expander's emission one cycle later is caught by no test. It
+  is not a functional fault and shows only in the printed latency figure of
+  `make test-rule_expander`.
