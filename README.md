@@ -301,9 +301,10 @@ Each line gives the issue and its reason.
 - CI runs `make formal-ci`, which leaves out the chunk-1 expansion modes at
   8 bits (prefix 1,320 s, SRGE 3,084 s, CGFE at chunk 1 longer) and proves
   those modes in CI only at 4-bit fields. They run in `make formal`.
-- The 8-bit CGFE chunk-1 expansion task has no result from its last run,
-  which stopped at step 54 of 71 when the disk of the machine filled. It must
-  be run again (`make formal-expander-cgfe1`).
+- The 8-bit CGFE chunk-1 expansion task has no result. Its first run stopped
+  at step 54 of 71 when the disk of the machine filled, and a second run had
+  reached step 50 of 71 after 25 minutes, with each step taking longer, when
+  this was written (`make formal-expander-cgfe1`).
 - The ordering and atomicity proofs are bounded (32 and 25 cycles), keep two
   key bits free, use fixed profiles and build the table from at most two
   writes before the last checked lookup. The expansion proof covers range
