@@ -43,3 +43,6 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PRE_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
+
+# floorplan settings of one unit, where it needs its own
+-include $(PROJECT_DIR)/syn/floorplan/$(DESIGN_NAME).mk
