@@ -1,9 +1,11 @@
 Illescas-ACL design
 ===================
 
-This document describes how the block is built. What is seen at its ports and
-registers is specified in the interface specification, which this document
-does not repeat.
+The block is a fixed lookup pipeline with an update path beside it. The update
+path turns commands into entry writes and commit changes and feeds them into
+the same pipeline as the lookups, which keeps every rule change in order with
+the traffic. The behaviour at the ports and registers is given in the
+interface specification and is not repeated here.
 
 Lookup path
 -----------
@@ -115,8 +117,8 @@ and field counts are kept beside them. An insert takes a free bank when its
 counting pass starts and holds it until its last entry is taken, or until its
 header is refused. A delete and a command that arrives with a refusal take no
 bank, so they are counted and presented even while both banks are held. A
-rule that the budget check refuses gives its bank back when its count is
-done.
+rule that the budget check refuses gives its bank back when it passes to the
+header slot.
 
 A counted command waits in a header slot, and its header is presented there
 as soon as its count is done, also while an earlier rule's entries are still
@@ -223,7 +225,8 @@ command that needs the table until that insert's bookkeeping is done. A delete
 and a refusal need no write stage. They are entered in the order queue behind
 the insert being written, and the plan stage goes on to the next command. A
 header refused by its status (FORMAT, PROFILE, RULE, RANGE or BUDGET) needs no
-table state and is queued even while an insert is being planned.
+table state and is queued at once, also while an earlier insert is still being
+moved and written. It waits while the plan stage is busy with another command.
 
 The order queue holds four commands, which is the most that can be in
 progress at once, and the completion FIFO behind it two. The head of the queue
@@ -253,17 +256,21 @@ at the bookkeeping. Reset empties both stages and the order queue.
 
 On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
 on five seeds (``make test-update_engine_rate``), against the minimum of 16
-that the write-slot spacing allows.
+that the write-slot spacing allows. An insert there costs 43 to 57 entry
+writes, most of them moves, and on one of the seeds this puts the command rate
+below the target of the specification.
 
 Commands and registers
 ----------------------
 
 The command interface parses the command stream, takes the profile snapshot at
 each header, sets the statuses that need no table state, and keeps a count of
-commands in progress per profile. The register block applies a profile write
-only when no commit change is being accepted by the arbiter or is on its way
-to the resolver, and checks it in the cycle it takes effect. A header for the same profile in that cycle
-wins, because the command interface reports it as in progress combinationally.
+commands in progress per profile. It holds one parsed command for the expander,
+and completions pass through its own two-entry FIFO to the port. The register
+block applies a profile write only when no commit change is being accepted by
+the arbiter or is on its way to the resolver, and checks it in the cycle it
+takes effect. A header for the same profile in that cycle wins, because the
+command interface reports it as in progress combinationally.
 
 Memories
 --------
@@ -296,13 +303,20 @@ Memories
    * - Result queue
      - 16 x 128
      - Flops through ``ila_fifo``
+   * - Expander strings
+     - 2 x 3 x 30 x 32
+     - Flops in ``ila_rule_expander_buffer``, two buffer banks of three fields
 
 TCAM macro contract
 ~~~~~~~~~~~~~~~~~~~
 
 A bank search compares the key presented in cycle *n* against the array as it
 stands in that cycle and returns the 1,024-bit hit vector in cycle *n* + 2. A
-write presented in cycle *n* affects only searches presented after cycle *n*.
+bank that is not searched in cycle *n* must return an all-zero vector in cycle
+*n* + 2. The resolver does not mask the banks outside a lookup's region, so
+this is what keeps the rules of other profiles out of the lookup, and the
+resolver asserts it for cycles without a lookup. A write presented in cycle
+*n* affects only searches presented after cycle *n*.
 The macro is a testbench model, so synthesis and timing use the timing abstract
 ``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must
 meet. They are taken from the rising edge of ``clk_i`` and hold at every

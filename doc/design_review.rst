@@ -28,8 +28,10 @@ O1 to O4. The last column names the test or run that covers the case.
        and no partial encoding. The specification gives both case tables.
      - ``make test-rule_expander_w8`` (every 8-bit range in all seven
        modes), ``make test-rule_expander`` ([1, 65534] in every mode),
-       ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]), ``make test-top_ranges``,
-       ``make formal-expander``
+       ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]),
+       ``make test-top_ranges``, ``make formal-expander`` (every mode at 4
+       bits, every mode but CGFE at chunk 1 at 8 bits, whose task has no
+       result)
    * - R2
      - The next rule's counting pass overwrites the only string buffer while
        the current rule is still emitting, so the current rule is committed
@@ -43,7 +45,10 @@ O1 to O4. The last column names the test or run that covers the case.
        command.
      - ``make test-rule_expander`` (back-to-back rules under backpressure),
        ``make test-top_back2back``, ``make test-top_profile``,
-       ``make test-reg_block``
+       ``make test-top_write_offset`` (writes placed against a header),
+       ``make test-cmd_if`` (busy rises in the cycle of the header),
+       ``make test-reg_block`` (busy input raised in the cycle of the write's
+       effect)
    * - R3
      - With a lookup offered every cycle, an arbiter placed after key
        placement never finds an empty slot, so an insert never commits, or an
@@ -79,8 +84,11 @@ O1 to O4. The last column names the test or run that covers the case.
        from above still cost 120 to 450 moves per insert, because free
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
-       downward split, which brings an insert to about 50 entry writes.
-     - ``make test-update_engine_rate``, ``make test-top_churn_s1`` to ``_s3``
+       downward split, which brings an insert to 43 to 57 entry writes on the
+       five seeds of ``make test-update_engine_rate``.
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``
+       (a listed known failure, seed 11 misses one million commands a
+       second)
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -167,7 +175,8 @@ O1 to O4. The last column names the test or run that covers the case.
        completions that drains in command order, so the next insert is
        planned while the previous one writes. The gain is measured on the
        churn before and after the change, not derived.
-     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn_s1`` to ``_s3``,
+     - ``make test-update_engine_rate`` (five seeds, seed 11 a listed known
+       failure), ``make test-top_churn_s1`` to ``_s3``,
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
        reset_both_stages_busy), ``make test-top_overlap_cplfull``,
        ``make test-top_overlap_reset``

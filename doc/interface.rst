@@ -29,11 +29,14 @@ edge of ``clk_i`` at which ``rst_ni`` is sampled high. From the assertion of
 ``cpl_tvalid_o``, ``axil_bvalid_o``, ``axil_rvalid_o``) is low, so no port
 accepts or offers a transfer while the logic behind it is in reset.
 
-Reset discards every lookup, result, command and completion in flight, clears
-every profile to its reset value, clears the counters and the sticky errors,
-and empties the table. The TCAM arrays and the memories keep their contents,
-but no entry can match until a rule is inserted again. A transfer offered in
-the first cycle after the block leaves reset is accepted under the normal rules.
+Reset discards every lookup, result, command, completion and register access
+in flight, clears every profile to its reset value, clears the counters and
+the sticky errors, and empties the table. A register access whose response
+was not transferred gets none, and a waiting profile write is dropped. The
+next beat on the command stream is taken as a header, even where reset cut a
+command short. The TCAM arrays and the memories keep their contents, but no
+entry can match until a rule is inserted again. A transfer offered in the
+first cycle after the block leaves reset is accepted under the normal rules.
 
 Ports
 -----
@@ -52,7 +55,7 @@ it and its payload are held until the transfer.
    * - ``clk_i``
      - in
      - 1
-     - Clock, 450 MHz
+     - Clock
    * - ``rst_ni``
      - in
      - 1
@@ -470,10 +473,11 @@ other mode needs more. Two 16-bit fields under prefix expansion need up to
 30 × 30 = 900 entries, which is the reset value of every profile's per-rule
 budget. The ``WORST0`` and ``WORST1`` registers give the worst case of each
 mode at 16 bits: 30 for prefix, 28 for SRGE and CGFE at chunk 1, 15 for DIRPE
-and CGFE at chunk 2, and 7 for DIRPE and CGFE at chunk 4. The CGFE figures are
-the bounds of Theorems 2 and 3 of the CGFE paper, which the expander meets on
-every range because its CGFE count never exceeds the DIRPE count at the same
-chunk size nor the SRGE count.
+and CGFE at chunk 2, and 7 for DIRPE and CGFE at chunk 4. The CGFE figures
+follow from Theorems 2 and 3 of the CGFE paper, by which no range has more CGFE
+strings than DIRPE strings at the same chunk size, nor more than SRGE strings.
+This holds for the expander's counts on every range, and it is a requirement
+of the block.
 
 Entries of a rule
 ~~~~~~~~~~~~~~~~~
@@ -522,11 +526,12 @@ Command formats
    * - 32 *f* + 63 : 32 *f* + 48
      - upper bound of range field *f*
 
-A delete ignores the range fields of its header. An insert has seven beats: the header, the action in bits 63 to 0 of the
+An insert has seven beats: the header, the action in bits 63 to 0 of the
 second beat, and five pattern beats. Pattern beat *i* (the beat 2 + *i*, *i* = 0
 to 4) carries the value of key words 4 *i* to 4 *i* + 3 in bits 63 to 0 and
 their care mask in bits 127 to 64, the lowest-numbered word in the lowest bits.
-A delete is the header alone. Unused bits are ignored.
+A delete is the header alone and ignores the range fields. Unused bits are
+ignored.
 
 A command with a known opcode and the wrong number of beats, or with an
 unknown opcode, is consumed up to and including its last beat and refused with
@@ -615,15 +620,17 @@ Profile snapshot and intake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A command is in progress for its profile from the cycle of the transfer of its
-header beat up to and including the cycle of the transfer of its completion. It uses the profile's settings as they
-are in the cycle of its header transfer (enable, region, budget, range fields
-and key word selects) for its whole life. PROFILE and RULE are judged on these
-settings.
+header beat up to and including the cycle of the transfer of its completion.
+This holds for every command, refused ones included. A command uses the
+profile's settings as they are in the cycle of its header transfer (enable,
+region, budget, range fields and key word selects) for its whole life. PROFILE
+and RULE are judged on these settings.
 
 ``cmd_tready_o`` is low for a header beat while four commands are in progress,
 so a completion port that is not ready stops command intake after four
 commands. Beats after the header of an accepted command are not held back by
-this rule.
+this rule. Intake also pauses while the previous command waits to be counted,
+and the cycles of these pauses are free.
 
 Table and placement
 -------------------
@@ -730,18 +737,25 @@ waiting or has its response offered, and asserts ``axil_awready_o`` and
 ``axil_wready_o`` together in that cycle. It takes a read when
 ``axil_arvalid_i`` is high and no read response is offered, and offers the
 response in the next cycle. A request is therefore not taken in the cycle in
-which the previous response of its channel is transferred. Address bits 1 and 0 are
-ignored. ``axil_wstrb_i`` selects the bytes written, and a write with no byte
-selected is still a write to the register, with every check that applies to
-it.
+which the previous response of its channel is transferred. The response of a
+write is offered in the cycle after the write is taken, except for a profile
+write (`Profile changes`_). Address bits 1 and 0 are ignored. ``axil_wstrb_i``
+selects the bytes written, and a write with no byte selected is still a write
+to the register, with every check that applies to it.
 
 A read of an unmapped address returns zero with SLVERR. A write to an unmapped
 address or a read-only register is ignored and answered with SLVERR. Both set
 the ADDRESS bit of ``ERROR``.
 
 When a read and a write of one register are taken in the same cycle, the read
-returns the value from before the write. A counter read returns the count at
-the end of the cycle before the read was taken.
+returns the value from before the write. A read of a profile register returns
+the settings in effect, which are the old ones while a write to it waits. A
+counter read returns the count at the end of the cycle before the read was
+taken. A read of ``STATUS`` shows in bits 3 to 0 the commands in progress in
+the cycle in which the read is taken, a header transferred in that cycle
+included. Bits 29 to 16 count the entries of the rules whose commit change was
+made by the end of the cycle before. An insert or delete makes its commit
+change before its completion is offered.
 
 Register map
 ~~~~~~~~~~~~
@@ -770,7 +784,7 @@ Register map
      - RO
      - 0
      - [3:0] a command is in progress for profile 3 to 0, [4] a profile write
-       is waiting to take effect, [29:16] entries occupied
+       is waiting to take effect, [29:16] entries occupied by committed rules
    * - 0x00C
      - ``ERROR``
      - W1C
@@ -854,26 +868,41 @@ A write to any register of profile *p* is refused when one of these holds:
   has an encoded word of its mode that no key word of *p* selects.
 
 A refused write changes no register, is answered with SLVERR and sets the
-PROFILE bit of ``ERROR``. When a profile write and a command header for the
-same profile meet in one cycle, the command wins: its snapshot holds the old
-settings and the write is refused.
+PROFILE bit of ``ERROR``. When a command header for profile *p* is transferred
+in the cycle in which a write to *p* takes effect, the command wins. Its
+snapshot holds the old settings, and the write is refused.
 
 A profile write takes effect only once every commit change that entered the
 lookup pipeline before it has reached the match resolver, and the checks above
 are made in the cycle in which it takes effect. A write taken in cycle *t*
 takes effect in the first cycle after *t* that is more than eight cycles after
 the acceptance of the last commit change, and at the earliest in cycle *t* + 1.
-Its response is offered in the cycle after it takes effect. A
-lookup accepted before the write takes effect can therefore not be keyed by
-the new settings while it still sees a rule that a finished command deleted.
-``STATUS`` bit 4 is high while a write waits.
+Its response is offered in the cycle after it takes effect. ``STATUS`` bit 4
+is high while a write waits.
+
+A lookup accepted in or after the cycle in which a write takes effect is built
+and searched with the new settings, and a lookup accepted before it with the
+old ones. A lookup can therefore not be keyed by the new settings while it
+still sees a rule that a finished command deleted.
 
 Because a disabled profile owns no bank, the settings of a disabled profile
 can be written in any order, and enabling it is the write that is checked for
 overlap and unplaced words.
 
+Performance targets
+-------------------
+
+The block must meet these targets with ``clk_i`` at 450 MHz:
+
+* a sustained lookup rate of at least 15/16 of one lookup per cycle on the
+  churn workload below, with the table 75% full,
+* a fixed lookup latency of no more than 16 cycles from key to result (the
+  block has 14, see `Latency and order`_),
+* at least one million mixed two-field rule commands a second on the same
+  churn, which is one command in 450 cycles.
+
 Churn workload
---------------
+~~~~~~~~~~~~~~
 
 The rate targets are measured on one fixed workload. Profile 0 is enabled over
 banks 0 to 7 with range fields 0 and 1 enabled in CGFE at chunk 2, taking field
