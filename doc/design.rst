@@ -317,6 +317,7 @@ bank that is not searched in cycle *n* must return an all-zero vector in cycle
 this is what keeps the rules of other profiles out of the lookup, and the
 resolver asserts it for cycles without a lookup. A write presented in cycle
 *n* affects only searches presented after cycle *n*.
+
 The macro is a testbench model, so synthesis and timing use the timing abstract
 ``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must
 meet. They are taken from the rising edge of ``clk_i`` and hold at every
@@ -338,7 +339,8 @@ corner.
      - Row decode and bit-line drive start at the edge.
    * - ``hit_o``
      - Valid 550 ps after the edge that opens the cycle it is due in, at
-       loads up to 40 fF
+       loads up to 40 fF, with a transition of 30 ps at 2 fF and 90 ps at
+       40 fF
      - The match lines evaluate in the cycle after the key and are latched at
        its end. The hit register at the resolver input then leaves the rest of
        the cycle for the route from the bank.

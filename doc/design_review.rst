@@ -40,15 +40,13 @@ O1 to O4. The last column names the test or run that covers the case.
      - serious
      - Two buffer banks per field. A command takes a profile snapshot at its
        header and is in progress until its completion, which refuses profile
-       writes for it. A header and a profile write in the same cycle resolve
-       in favour of the command. Table checks run when the engine starts the
+       writes for it. A header in the cycle in which a profile write takes
+       effect wins over the write. Table checks run when the engine starts the
        command.
      - ``make test-rule_expander`` (back-to-back rules under backpressure),
        ``make test-top_back2back``, ``make test-top_profile``,
-       ``make test-top_write_offset`` (writes placed against a header),
-       ``make test-cmd_if`` (busy rises in the cycle of the header),
-       ``make test-reg_block`` (busy input raised in the cycle of the write's
-       effect)
+       ``make test-regs_pair`` (header one cycle before, in and after the
+       cycle in which the write takes effect), ``make test-reg_block``
    * - R3
      - With a lookup offered every cycle, an arbiter placed after key
        placement never finds an empty slot, so an insert never commits, or an

@@ -720,11 +720,11 @@ can differ from the one that the rule set before or after the insert gives.
 Each command's commit change enters the pipeline before its completion is
 offered, so:
 
-* a lookup accepted in or after the cycle in which a completion is first
-  offered sees that command's update, and every update before it;
-* a lookup accepted in or before the cycle in which a command's header is
-  transferred does not see that command's update;
-* between these bounds a lookup sees the updates of some prefix of the
+* A lookup accepted in or after the cycle in which a completion is first
+  offered sees that command's update, and every update before it.
+* A lookup accepted in or before the cycle in which a command's header is
+  transferred does not see that command's update.
+* Between these bounds a lookup sees the updates of some prefix of the
   commands in their order, and a later lookup never sees fewer updates than an
   earlier one.
 
@@ -789,9 +789,9 @@ Register map
      - ``ERROR``
      - W1C
      - 0
-     - [0] PROFILE, a profile write was refused; [1] ADDRESS, an access to an
-       unmapped address or a write to a read-only register. An error in the
-       cycle of a clear of its bit leaves the bit set.
+     - [0] PROFILE, set when a profile write is refused. [1] ADDRESS, set by
+       an access to an unmapped address or a write to a read-only register.
+       An error in the cycle of a clear of its bit leaves the bit set.
    * - 0x010
      - ``WORST0``
      - RO
