@@ -104,11 +104,62 @@ it and its payload are held until the transfer.
      - out
      - 1
      - High on every completion beat
-   * - ``axil_aw*``, ``axil_w*``, ``axil_b*``, ``axil_ar*``, ``axil_r*``
-     - mixed
-     - 12-bit address, 32-bit data
-     - AXI4-Lite register port. ``axil_awprot_i`` and ``axil_arprot_i`` are
-       ignored.
+   * - ``axil_awvalid_i``, ``axil_awready_o``
+     - in, out
+     - 1
+     - Register write address handshake
+   * - ``axil_awaddr_i``
+     - in
+     - 12
+     - Register write address
+   * - ``axil_awprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``axil_wvalid_i``, ``axil_wready_o``
+     - in, out
+     - 1
+     - Register write data handshake
+   * - ``axil_wdata_i``
+     - in
+     - 32
+     - Register write data
+   * - ``axil_wstrb_i``
+     - in
+     - 4
+     - Byte strobes of the write data
+   * - ``axil_bvalid_o``, ``axil_bready_i``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``axil_bresp_o``
+     - out
+     - 2
+     - Write response, 0 OKAY or 2 SLVERR
+   * - ``axil_arvalid_i``, ``axil_arready_o``
+     - in, out
+     - 1
+     - Register read address handshake
+   * - ``axil_araddr_i``
+     - in
+     - 12
+     - Register read address
+   * - ``axil_arprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``axil_rvalid_o``, ``axil_rready_i``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``axil_rdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``axil_rresp_o``
+     - out
+     - 2
+     - Read response, 0 OKAY or 2 SLVERR
 
 Lookups
 -------
