@@ -165,8 +165,9 @@ Lookups
 -------
 
 The field vector is 32 words of 16 bits, and word *i* is
-``lookup_tdata_i[16i+15:16i]``. The profile in ``lookup_tuser_i[33:32]``
-selects how the key is built and which banks are searched. The tag in
+``lookup_tdata_i[16i+15:16i]``. The block has four key profiles, and the one
+named in ``lookup_tuser_i[33:32]`` selects how the key is built and which banks
+are searched. The tag in
 ``lookup_tuser_i[31:0]`` is returned with the result.
 
 Acceptance
