@@ -20,8 +20,13 @@ module ila_sram_sp #(
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned MacroAddrW = 11;
   localparam int unsigned MaxFlopBits = 4096;
+  localparam bit UseMacro = Width * Depth > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  if (Width * Depth > MaxFlopBits) begin : g_macro
+  if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
     // tiled from fakeram7_2048x39, rows by the upper address bits
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
@@ -49,9 +54,8 @@ module ila_sram_sp #(
 
     assign wdata_padded = PaddedW'(wdata_i);
 
-    // One register set per macro row, so no request flop drives more than a row of macros.
-    // Address and data load only for their own row, which also keeps synthesis from merging
-    // the copies.
+    // one register set per macro row keeps every request flop to a row of macros, and loading
+    // address and data only for their own row keeps synthesis from merging the copies
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic row_hit;
       logic ce_q;
@@ -117,6 +121,7 @@ module ila_sram_sp #(
 
     assign read_word = row_rdata[read_row_qq];
     assign rdata_o   = read_qq ? read_word[Width-1:0] : hold_q;
+`endif
   end else begin : g_flops
     logic [Width-1:0] words_q[Depth];
     logic req_q;
@@ -125,6 +130,7 @@ module ila_sram_sp #(
     logic [Width-1:0] wdata_q;
     logic [Width-1:0] rdata_q;
 
+    // input registers, as in the macro build
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         req_q <= 1'b0;
@@ -144,7 +150,8 @@ module ila_sram_sp #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    // a plain always block, because the power-up fill in simulation also writes the array
+    always @(posedge clk_i) begin
       if (req_q) begin
         if (we_q) begin
           words_q[addr_q] <= wdata_q;
@@ -155,65 +162,26 @@ module ila_sram_sp #(
     end
 
     assign rdata_o = rdata_q;
-  end
-`else
-  logic [Width-1:0] words_q[Depth];
-  logic req_q;
-  logic we_q;
-  logic [AddrW-1:0] addr_q;
-  logic [Width-1:0] wdata_q;
-  logic [Width-1:0] rdata_q;
 
-  // input registers, as in the macro build
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= 1'b0;
-      we_q  <= 1'b0;
-    end else begin
-      req_q <= req_i;
-      we_q  <= we_i;
-    end
-  end
+`ifndef SYNTHESIS
+    // random power-up contents
+    function automatic logic [Width-1:0] random_word();
+      logic [Width-1:0] word;
+      logic [31:0] chunk;
+      for (int unsigned index = 0; index < Width; index++) begin
+        if (index % 32 == 0) chunk = $urandom();
+        word[index] = chunk[index%32];
+      end
+      return word;
+    endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      addr_q <= addr_i;
-    end
-    if (req_i && we_i) begin
-      wdata_q <= wdata_i;
-    end
-  end
-
-  // a plain always block, because the simulation fill below also writes the array
-  always @(posedge clk_i) begin
-    if (req_q) begin
-      if (we_q) begin
-        words_q[addr_q] <= wdata_q;
-      end else begin
-        rdata_q <= words_q[addr_q];
+    initial begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        words_q[index] = random_word();
       end
     end
-  end
-
-  assign rdata_o = rdata_q;
-
-  // random power-up contents
-  function automatic logic [Width-1:0] random_word();
-    logic [Width-1:0] word;
-    logic [31:0] chunk;
-    for (int unsigned index = 0; index < Width; index++) begin
-      if (index % 32 == 0) chunk = $urandom();
-      word[index] = chunk[index%32];
-    end
-    return word;
-  endfunction
-
-  initial begin
-    for (int unsigned index = 0; index < Depth; index++) begin
-      words_q[index] = random_word();
-    end
-  end
 `endif
+  end
 
   // the array has no reset, so these checks run from the first edge
   `ILA_ASSERT_KNOWN(a_req_known, req_i, clk_i, 1'b1)

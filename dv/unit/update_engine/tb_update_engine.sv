@@ -825,7 +825,7 @@ module tb_update_engine;
         logic [RULE_W-1:0] owner = RULE_W'(serial_rule[cell_serial[index]]);
         used++;
         bank_free[index/BANK_ENTRIES]--;
-        if (u_dut.u_write_stage.u_mirror.words_q[index] != {owner, gen_action(
+        if (u_dut.u_write_stage.u_mirror.g_flops.words_q[index] != {owner, gen_action(
                 cell_serial[index]
             ), gen_pattern(
                 cell_serial[index], cell_part[index]
@@ -839,7 +839,7 @@ module tb_update_engine;
       if (ref_present[index]) begin
         int rule_bank = index / BANK_ENTRIES;
         banks[rule_bank] = 1'b1;
-        if (u_dut.u_rule_table.words_q[index] != {ENTRY_W'(ref_base[index]),
+        if (u_dut.u_rule_table.g_flops.words_q[index] != {ENTRY_W'(ref_base[index]),
                                                   (ENTRY_W+1)'(ref_count[index])}) begin
           fail($sformatf("rule table entry %0d", index));
         end
@@ -849,12 +849,12 @@ module tb_update_engine;
           int hi = (ref_last_bank[index] + 1) * BANK_ENTRIES - 1;
           int above = find_rule(index + 1, 1, lo, hi);
           int below = find_rule(index - 1, -1, lo, hi);
-          if (u_dut.u_links.u_next.words_q[index] != {above >= 0, RULE_W'((above >= 0) ? above : 0)}
-              && !(above < 0 && !u_dut.u_links.u_next.words_q[index][RULE_W])) begin
+          if (u_dut.u_links.u_next.g_flops.words_q[index] != {above >= 0, RULE_W'((above >= 0) ? above : 0)}
+              && !(above < 0 && !u_dut.u_links.u_next.g_flops.words_q[index][RULE_W])) begin
             fail($sformatf("next link of rule %0d", index));
           end
-          if (u_dut.u_links.u_prev.words_q[index] != {below >= 0, RULE_W'((below >= 0) ? below : 0)}
-              && !(below < 0 && !u_dut.u_links.u_prev.words_q[index][RULE_W])) begin
+          if (u_dut.u_links.u_prev.g_flops.words_q[index] != {below >= 0, RULE_W'((below >= 0) ? below : 0)}
+              && !(below < 0 && !u_dut.u_links.u_prev.g_flops.words_q[index][RULE_W])) begin
             fail($sformatf("previous link of rule %0d", index));
           end
         end
