@@ -105,31 +105,23 @@ module tb_reg_block;
   );
 
   // reference model state
-  logic [31:0] m_regs[NUM_PROFILES][NUM_PRF_REGS];
-  logic [1:0] m_error;
-  logic [31:0] m_count[5];
-  logic m_pending;
-  int m_pend_profile;
-  int m_pend_reg;
-  logic [31:0] m_pend_value;
-  logic m_bvalid;
-  logic [1:0] m_bresp;
-  logic m_rvalid;
-  logic [31:0] m_rdata;
-  logic [1:0] m_rresp;
+  typedef struct {
+    logic [31:0] regs[NUM_PROFILES][NUM_PRF_REGS];
+    logic [1:0] error;
+    logic [31:0] count[5];
+    logic pending;
+    int pend_profile;
+    int pend_reg;
+    logic [31:0] pend_value;
+    logic bvalid;
+    logic [1:0] bresp;
+    logic rvalid;
+    logic [31:0] rdata;
+    logic [1:0] rresp;
+  } model_t;
 
-  logic [31:0] n_regs[NUM_PROFILES][NUM_PRF_REGS];
-  logic [1:0] n_error;
-  logic [31:0] n_count[5];
-  logic n_pending;
-  int n_pend_profile;
-  int n_pend_reg;
-  logic [31:0] n_pend_value;
-  logic n_bvalid;
-  logic [1:0] n_bresp;
-  logic n_rvalid;
-  logic [31:0] n_rdata;
-  logic [1:0] n_rresp;
+  model_t model_q;
+  model_t model_d;
 
   int reason_hits[NUM_REASONS];
   int applied_writes;
@@ -147,20 +139,20 @@ module tb_reg_block;
   function automatic void model_reset();
     for (int p = 0; p < NUM_PROFILES; p++) begin
       for (int r = 0; r < NUM_PRF_REGS; r++) begin
-        m_regs[p][r] = PRF_RESET[r];
+        model_q.regs[p][r] = PRF_RESET[r];
       end
     end
-    m_error = '0;
-    for (int c = 0; c < 5; c++) m_count[c] = '0;
-    m_pending = 1'b0;
-    m_pend_profile = 0;
-    m_pend_reg = 0;
-    m_pend_value = '0;
-    m_bvalid = 1'b0;
-    m_bresp = 2'b00;
-    m_rvalid = 1'b0;
-    m_rdata = '0;
-    m_rresp = 2'b00;
+    model_q.error = '0;
+    for (int c = 0; c < 5; c++) model_q.count[c] = '0;
+    model_q.pending = 1'b0;
+    model_q.pend_profile = 0;
+    model_q.pend_reg = 0;
+    model_q.pend_value = '0;
+    model_q.bvalid = 1'b0;
+    model_q.bresp = 2'b00;
+    model_q.rvalid = 1'b0;
+    model_q.rdata = '0;
+    model_q.rresp = 2'b00;
   endfunction
 
   // address classes: -1 unmapped, -2 read only, -3 error, else profile*8+reg
@@ -188,19 +180,19 @@ module tb_reg_block;
   function automatic logic [31:0] model_read(logic [11:0] addr);
     int kind;
     kind = classify(addr);
-    if (kind >= 0) return m_regs[kind/8][kind%8];
+    if (kind >= 0) return model_q.regs[kind/8][kind%8];
     case (int'(addr) & ~3)
       'h000:   return 32'h494C_4131;
       'h004:   return 32'h2104_0008;
-      'h008:   return (32'(occupied) << 16) | (32'(m_pending) << 4) | 32'(cmd_busy);
-      'h00C:   return 32'(m_error);
+      'h008:   return (32'(occupied) << 16) | (32'(model_q.pending) << 4) | 32'(cmd_busy);
+      'h00C:   return 32'(model_q.error);
       'h010:   return 32'h070F_1C1E;
       'h014:   return 32'h0007_0F1C;
-      'h020:   return m_count[0];
-      'h024:   return m_count[1];
-      'h028:   return m_count[2];
-      'h02C:   return m_count[3];
-      'h030:   return m_count[4];
+      'h020:   return model_q.count[0];
+      'h024:   return model_q.count[1];
+      'h028:   return model_q.count[2];
+      'h02C:   return model_q.count[3];
+      'h030:   return model_q.count[4];
       default: return 32'h0;
     endcase
   endfunction
@@ -222,11 +214,11 @@ module tb_reg_block;
     int old_last;
     int new_first;
     int new_last;
-    for (int i = 0; i < NUM_PRF_REGS; i++) after[i] = m_regs[p][i];
+    for (int i = 0; i < NUM_PRF_REGS; i++) after[i] = model_q.regs[p][i];
     after[r]  = value;
-    old_first = int'(m_regs[p][0][6:4]);
-    old_last  = int'(m_regs[p][0][10:8]);
-    if (m_regs[p][0][0]) begin
+    old_first = int'(model_q.regs[p][0][6:4]);
+    old_last  = int'(model_q.regs[p][0][10:8]);
+    if (model_q.regs[p][0][0]) begin
       for (int b = old_first; b <= old_last; b++) begin
         if (bank_has_rule[b]) return REASON_RULES;
       end
@@ -237,8 +229,8 @@ module tb_reg_block;
     new_last  = int'(after[0][10:8]);
     if (new_first > new_last) return REASON_ORDER;
     for (int q = 0; q < NUM_PROFILES; q++) begin
-      if (q != p && m_regs[q][0][0]) begin
-        if (!(new_last < int'(m_regs[q][0][6:4]) || int'(m_regs[q][0][10:8]) < new_first)) begin
+      if (q != p && model_q.regs[q][0][0]) begin
+        if (!(new_last < int'(model_q.regs[q][0][6:4]) || int'(model_q.regs[q][0][10:8]) < new_first)) begin
           return REASON_OVERLAP;
         end
       end
@@ -303,54 +295,49 @@ module tb_reg_block;
     end else begin
       bit exp_awready;
       bit exp_arready;
-      exp_awready = awvalid && wvalid && !m_bvalid && !m_pending;
-      exp_arready = !m_rvalid;
+      exp_awready = awvalid && wvalid && !model_q.bvalid && !model_q.pending;
+      exp_arready = !model_q.rvalid;
       if (awready !== exp_awready || wready !== exp_awready) begin
         fail($sformatf("awready %b wready %b, expected %b", awready, wready, exp_awready));
       end
       if (arready !== exp_arready) fail($sformatf("arready %b, expected %b", arready, exp_arready));
-      if (bvalid !== m_bvalid) fail($sformatf("bvalid %b, expected %b", bvalid, m_bvalid));
-      if (m_bvalid && bresp !== m_bresp) fail($sformatf("bresp %b, expected %b", bresp, m_bresp));
-      if (rvalid !== m_rvalid) fail($sformatf("rvalid %b, expected %b", rvalid, m_rvalid));
-      if (m_rvalid && (rdata !== m_rdata || rresp !== m_rresp)) begin
-        fail($sformatf("read %h/%b, expected %h/%b", rdata, rresp, m_rdata, m_rresp));
+      if (bvalid !== model_q.bvalid)
+        fail($sformatf("bvalid %b, expected %b", bvalid, model_q.bvalid));
+      if (model_q.bvalid && bresp !== model_q.bresp)
+        fail($sformatf("bresp %b, expected %b", bresp, model_q.bresp));
+      if (rvalid !== model_q.rvalid)
+        fail($sformatf("rvalid %b, expected %b", rvalid, model_q.rvalid));
+      if (model_q.rvalid && (rdata !== model_q.rdata || rresp !== model_q.rresp)) begin
+        fail($sformatf("read %h/%b, expected %h/%b", rdata, rresp, model_q.rdata, model_q.rresp));
       end
       for (int p = 0; p < NUM_PROFILES; p++) begin
         for (int r = 0; r < NUM_PRF_REGS; r++) begin
-          if (dut_image(p, r) !== m_regs[p][r]) begin
+          logic [31:0] image;
+          image = dut_image(p, r);
+          if (image !== model_q.regs[p][r]) begin
             fail($sformatf(
-                 "profile %0d register %0d is %h, expected %h", p, r, dut_image(p, r), m_regs[p][r]
-                 ));
+                 "profile %0d register %0d is %h, expected %h", p, r, image, model_q.regs[p][r]));
           end
         end
       end
       checks++;
 
-      n_regs = m_regs;
-      n_error = m_error;
-      n_count = m_count;
-      n_pending = m_pending;
-      n_pend_profile = m_pend_profile;
-      n_pend_reg = m_pend_reg;
-      n_pend_value = m_pend_value;
-      n_bvalid = m_bvalid && !bready;
-      n_bresp = m_bresp;
-      n_rvalid = m_rvalid && !rready;
-      n_rdata = m_rdata;
-      n_rresp = m_rresp;
-      b_fire = m_bvalid && bready;
-      r_fire = m_rvalid && rready;
+      model_d = model_q;
+      model_d.bvalid = model_q.bvalid && !bready;
+      model_d.rvalid = model_q.rvalid && !rready;
+      b_fire = model_q.bvalid && bready;
+      r_fire = model_q.rvalid && rready;
 
       // read channel
       if (arvalid && exp_arready) begin
-        ar_fire  = 1;
-        n_rvalid = 1'b1;
+        ar_fire = 1;
+        model_d.rvalid = 1'b1;
         if (classify(araddr) == -1) begin
-          n_rdata = '0;
-          n_rresp = 2'b10;
+          model_d.rdata = '0;
+          model_d.rresp = 2'b10;
         end else begin
-          n_rdata = model_read(araddr);
-          n_rresp = 2'b00;
+          model_d.rdata = model_read(araddr);
+          model_d.rresp = 2'b00;
         end
       end
 
@@ -362,57 +349,57 @@ module tb_reg_block;
         kind = classify(awaddr);
         for (int lane = 0; lane < 4; lane++) strobe[8*lane+:8] = {8{wstrb[lane]}};
         if (kind >= 0) begin
-          n_pending = 1'b1;
-          n_pend_profile = kind / 8;
-          n_pend_reg = kind % 8;
-          n_pend_value = ((m_regs[kind/8][kind%8] & ~strobe) | (wdata & strobe)) & PRF_MASK[kind%8];
+          model_d.pending = 1'b1;
+          model_d.pend_profile = kind / 8;
+          model_d.pend_reg = kind % 8;
+          model_d.pend_value = ((model_q.regs[kind/8][kind%8] & ~strobe) | (wdata & strobe)) & PRF_MASK[kind%8];
         end else if (kind == -3) begin
-          n_bvalid = 1'b1;
-          n_bresp  = 2'b00;
-          n_error  = m_error & ~(wdata[1:0] & strobe[1:0]);
+          model_d.bvalid = 1'b1;
+          model_d.bresp  = 2'b00;
+          model_d.error  = model_q.error & ~(wdata[1:0] & strobe[1:0]);
         end else begin
-          n_bvalid = 1'b1;
-          n_bresp  = 2'b10;
+          model_d.bvalid = 1'b1;
+          model_d.bresp  = 2'b10;
         end
       end
 
       // profile write takes effect
-      if (m_pending && !commit_inflight) begin
+      if (model_q.pending && !commit_inflight) begin
         int reason;
-        reason = model_refusal(m_pend_profile, m_pend_reg, m_pend_value);
+        reason = model_refusal(model_q.pend_profile, model_q.pend_reg, model_q.pend_value);
         reason_hits[reason]++;
         last_effect = 1;
         last_refused = reason != REASON_NONE;
-        n_pending = 1'b0;
-        n_bvalid = 1'b1;
+        model_d.pending = 1'b0;
+        model_d.bvalid = 1'b1;
         if (reason == REASON_NONE) begin
-          n_regs[m_pend_profile][m_pend_reg] = m_pend_value;
-          n_bresp = 2'b00;
+          model_d.regs[model_q.pend_profile][model_q.pend_reg] = model_q.pend_value;
+          model_d.bresp = 2'b00;
           applied_writes++;
         end else begin
-          n_bresp = 2'b10;
+          model_d.bresp = 2'b10;
         end
-      end else if (m_pending) begin
+      end else if (model_q.pending) begin
         effect_cycles_waited++;
       end
 
       // sticky errors, a set wins over a clear
-      if (last_effect && last_refused) n_error[0] = 1'b1;
+      if (last_effect && last_refused) model_d.error[0] = 1'b1;
       if ((aw_fire && classify(
               awaddr
           ) inside {-1, -2}) || (ar_fire && classify(
               araddr
           ) == -1)) begin
-        n_error[1] = 1'b1;
+        model_d.error[1] = 1'b1;
       end
 
       // counters
-      n_count[0] = m_count[0] + 32'(lookup_accepted);
-      n_count[1] = m_count[1] + 32'(result_hit);
+      model_d.count[0] = model_q.count[0] + 32'(lookup_accepted);
+      model_d.count[1] = model_q.count[1] + 32'(result_hit);
       if (cpl_valid) begin
-        if (cpl_status == ST_OK) n_count[2] = m_count[2] + 1;
-        else n_count[3] = m_count[3] + 1;
-        n_count[4] = m_count[4] + 32'(cpl_moves);
+        if (cpl_status == ST_OK) model_d.count[2] = model_q.count[2] + 1;
+        else model_d.count[3] = model_q.count[3] + 1;
+        model_d.count[4] = model_q.count[4] + 32'(cpl_moves);
       end
     end
     ->checked;
@@ -422,18 +409,7 @@ module tb_reg_block;
     if (!rst_n) begin
       model_reset();
     end else begin
-      m_regs = n_regs;
-      m_error = n_error;
-      m_count = n_count;
-      m_pending = n_pending;
-      m_pend_profile = n_pend_profile;
-      m_pend_reg = n_pend_reg;
-      m_pend_value = n_pend_value;
-      m_bvalid = n_bvalid;
-      m_bresp = n_bresp;
-      m_rvalid = n_rvalid;
-      m_rdata = n_rdata;
-      m_rresp = n_rresp;
+      model_q = model_d;
     end
   end
 
@@ -530,7 +506,7 @@ module tb_reg_block;
   task automatic check_profile_write(int p, int offset, logic [31:0] data, bit refuse);
     logic [31:0] previous;
     logic [ 1:0] resp;
-    previous = m_regs[p][classify(prf(p, offset))%8];
+    previous = model_q.regs[p][classify(prf(p, offset))%8];
     write(prf(p, offset), data, 4'hF, resp);
     if (resp !== (refuse ? 2'b10 : 2'b00)) begin
       fail($sformatf("profile %0d offset %h write %h gave %b", p, offset, data, resp));
@@ -669,75 +645,58 @@ module tb_reg_block;
     result_hit = 1'b0;
     cpl_valid = 1'b0;
     next_cycle();
-    if (m_count[0] == 0 || m_count[1] == 0 || m_count[2] == 0 || m_count[3] == 0 ||
-        m_count[4] == 0) begin
+    if (model_q.count[0] == 0 || model_q.count[1] == 0 || model_q.count[2] == 0 || model_q.count[3] == 0 ||
+        model_q.count[4] == 0) begin
       fail("a counter did not count");
     end
-    expect_read(12'h020, m_count[0], 2'b00);
-    expect_read(12'h030, m_count[4], 2'b00);
+    expect_read(12'h020, model_q.count[0], 2'b00);
+    expect_read(12'h030, model_q.count[4], 2'b00);
   endtask
 
-  // read and write of one register in one cycle
-  task automatic directed_same_cycle();
-    logic [31:0] old_budget;
-    old_budget = m_regs[2][1];
+  // write and read offered in one cycle, both must be taken in it
+  task automatic write_with_read(input logic [11:0] write_addr, input logic [31:0] data,
+                                 input logic [11:0] read_addr, input string what);
     awvalid = 1'b1;
-    wvalid = 1'b1;
-    awaddr = prf(2, 'h04);
-    wdata = 32'h0000_0321;
-    wstrb = 4'hF;
+    wvalid  = 1'b1;
+    awaddr  = write_addr;
+    wdata   = data;
     arvalid = 1'b1;
-    araddr = prf(2, 'h04);
-    bready = 1'b1;
-    rready = 1'b1;
+    araddr  = read_addr;
     @(checked);
-    if (!aw_fire || !ar_fire) fail("same-cycle read and write not both taken");
+    if (!aw_fire || !ar_fire) fail(what);
     next_cycle();
     awvalid = 1'b0;
     wvalid  = 1'b0;
     arvalid = 1'b0;
     @(checked);
+  endtask
+
+  // read and write of one register in one cycle
+  task automatic directed_same_cycle();
+    logic [31:0] old_budget;
+    old_budget = model_q.regs[2][1];
+    wstrb = 4'hF;
+    bready = 1'b1;
+    rready = 1'b1;
+    write_with_read(prf(2, 'h04), 32'h0000_0321, prf(2, 'h04),
+                    "same-cycle read and write not both taken");
     if (rdata !== old_budget) fail("same-cycle read did not return the old value");
     repeat (4) next_cycle();
     expect_read(prf(2, 'h04), 32'h321, 2'b00);
 
     // error register, the clear and the read meet
     expect_write(12'h01C, 32'h0, 4'hF, 2'b10);
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    awaddr  = 12'h00C;
-    wdata   = 32'h2;
-    arvalid = 1'b1;
-    araddr  = 12'h00C;
-    @(checked);
-    if (!aw_fire || !ar_fire) fail("same-cycle error access not both taken");
-    next_cycle();
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
-    @(checked);
+    write_with_read(12'h00C, 32'h2, 12'h00C, "same-cycle error access not both taken");
     if (rdata !== 32'h2) fail("same-cycle error read did not return the old value");
     next_cycle();
     expect_read(12'h00C, 32'h0, 2'b00);
 
     // an address error in the cycle of its clear leaves the bit set
     expect_write(12'h01C, 32'h0, 4'hF, 2'b10);
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    awaddr  = 12'h00C;
-    wdata   = 32'h3;
-    wstrb   = 4'hF;
-    arvalid = 1'b1;
-    araddr  = 12'h018;
-    bready  = 1'b1;
-    rready  = 1'b1;
-    @(checked);
-    if (!aw_fire || !ar_fire) fail("error clear and unmapped read not both taken");
-    next_cycle();
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
-    @(checked);
+    wstrb  = 4'hF;
+    bready = 1'b1;
+    rready = 1'b1;
+    write_with_read(12'h00C, 32'h3, 12'h018, "error clear and unmapped read not both taken");
     if (rresp !== 2'b10) fail("unmapped read met by an error clear was not refused");
     next_cycle();
     expect_read(12'h00C, 32'h2, 2'b00);
