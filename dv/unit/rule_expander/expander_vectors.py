@@ -39,13 +39,17 @@ def star(n, m):
     return [(0, m)] * n
 
 
+def split(s, e, w, c):
+    """Tail size, tail chunks, top chunks and tails of both ends of [s, e]."""
+    t = 1 << (w - c)
+    return t, (w - c) // c, s >> (w - c), e >> (w - c), s & (t - 1), e & (t - 1)
+
+
 def g_strings(s, e, w, c):
     m = (1 << c) - 1
     if w == c:
         return [[(s, e)]]
-    t = 1 << (w - c)
-    rest = (w - c) // c
-    ms, me, ts, te = s >> (w - c), e >> (w - c), s & (t - 1), e & (t - 1)
+    t, rest, ms, me, ts, te = split(s, e, w, c)
     if ms == me:
         return prepend((ms, ms), ms, g_strings(ts, te, w - c, c), m)
     if ts == 0 and te == t - 1:
@@ -97,9 +101,7 @@ def d_strings(s, e, w, c):
     m = (1 << c) - 1
     if w == c:
         return [[(s, e)]]
-    t = 1 << (w - c)
-    rest = (w - c) // c
-    ms, me, ts, te = s >> (w - c), e >> (w - c), s & (t - 1), e & (t - 1)
+    t, rest, ms, me, ts, te = split(s, e, w, c)
     if ms == me:
         return [[(ms, ms)] + x for x in d_strings(ts, te, w - c, c)]
     out = []

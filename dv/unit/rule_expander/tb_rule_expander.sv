@@ -1,5 +1,6 @@
 module tb_rule_expander
   import ila_pkg::*;
+  import tb_range_ref_pkg::*;
 #(
     parameter int unsigned RangeW = 16
 );
@@ -56,42 +57,6 @@ module tb_rule_expander
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  // encoding of the specification, independent of the design
-  function automatic int chunk_of(int mode);
-    case (mode)
-      2, 5: return 2;
-      3, 6: return 4;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int words_of(int mode);
-    return chunk_of(mode);
-  endfunction
-
-  function automatic code_t key_code(int x, int mode);
-    int c;
-    int m;
-    int chunks;
-    int prev;
-    code_t code;
-    c = chunk_of(mode);
-    m = (1 << c) - 1;
-    chunks = RangeW / c;
-    code = '0;
-    prev = 0;
-    for (int j = 0; j < chunks; j++) begin
-      int v;
-      int u;
-      v = (x >> (RangeW - c * (j + 1))) & m;
-      u = v;
-      if ((mode == 1 || mode >= 4) && j > 0 && (prev % 2) == 1) u = m - v;
-      code = (code << m) | ((code_t'(1) << u) - 1);
-      prev = v;
-    end
-    return code;
-  endfunction
 
   // stimulus file
   int fd;
@@ -192,8 +157,7 @@ module tb_rule_expander
             if (sel < 32 || sel > 43) continue;
             f = (sel - 32) / 4;
             k = (sel - 32) % 4;
-            if (!c.snapshot.ranges[f].enable || k >= words_of(int'(c.snapshot.ranges[f].mode)))
-              continue;
+            if (!c.snapshot.ranges[f].enable || k >= ref_chunk(c.snapshot.ranges[f].mode)) continue;
             t.value[16*word+:16] = str_value[f][index[f]][16*k+:16];
             t.care[16*word+:16]  = str_care[f][index[f]][16*k+:16];
           end
@@ -309,7 +273,7 @@ module tb_rule_expander
       bit hit;
       int x;
       x = samples[i];
-      code = key_code(x, mode);
+      code = ref_code(RangeW, x, mode);
       hit = 1'b0;
       foreach (group_value[mode][s]) begin
         if (((code ^ group_value[mode][s]) & group_care[mode][s]) == '0) hit = 1'b1;

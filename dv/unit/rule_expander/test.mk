@@ -1,6 +1,6 @@
 RULE_EXPANDER_SRC := rtl/ila_pkg.sv rtl/ila_rule_expander_pkg.sv rtl/ila_rule_expander_gen.sv \
 	rtl/ila_rule_expander_buffer.sv rtl/ila_rule_expander_emit.sv rtl/ila_rule_expander.sv \
-	dv/unit/rule_expander/tb_rule_expander.sv
+	dv/unit/range_encoder/tb_range_ref_pkg.sv dv/unit/rule_expander/tb_rule_expander.sv
 RULE_EXPANDER_MODEL := dv/unit/rule_expander/expander_vectors.py
 
 # random and directed at 16 bits, cross product, statuses, refusals, resets, back to back
