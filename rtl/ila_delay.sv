@@ -48,6 +48,6 @@ module ila_delay #(
   end
 
   // checks
-  `ILA_ASSERT_KNOWN(ValidKnown_A, valid_o, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_valid_known, valid_o, clk_i, rst_ni)
 
 endmodule

@@ -19,6 +19,6 @@ module ila_reset_sync (
   assign rst_no = sync_q[1];
 
   // checks
-  `ILA_ASSERT_KNOWN(ResetKnown_A, rst_no, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_reset_known, rst_no, clk_i, rst_ni)
 
 endmodule

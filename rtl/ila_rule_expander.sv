@@ -31,15 +31,22 @@ module ila_rule_expander
 
   localparam int unsigned Banks = 2;
 
-  count_state_e count_state_q, count_state_d;
+  count_state_e count_state_q;
+  count_state_e count_state_d;
   record_t count_q;
-  status_e status_q, status_d;
-  logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts_q, counts_d;
-  logic [FieldW-1:0] field_q, field_d;
-  logic [FIELD_COUNT_W-1:0] strings_q, strings_d;
-  logic [COUNT_W-1:0] product_q, product_d;
+  status_e status_q;
+  status_e status_d;
+  logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts_q;
+  logic [NUM_RANGES-1:0][FIELD_COUNT_W-1:0] counts_d;
+  logic [FieldW-1:0] field_q;
+  logic [FieldW-1:0] field_d;
+  logic [FIELD_COUNT_W-1:0] strings_q;
+  logic [FIELD_COUNT_W-1:0] strings_d;
+  logic [COUNT_W-1:0] product_q;
+  logic [COUNT_W-1:0] product_d;
   logic count_holds_q;
-  logic count_bank_q, count_bank_d;
+  logic count_bank_q;
+  logic count_bank_d;
   rule_hdr_t counted;
 
   logic [Banks-1:0] held_q;
@@ -457,34 +464,35 @@ module ila_rule_expander
   end
 `endif
 
-  `ILA_ASSERT_KNOWN(CountStateKnown, count_state_q, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(HeaderValidKnown, hdr_valid_o, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(AcceptKnown, hdr_fire && hdr_holds_q ? hdr_accept_i : 1'b0, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_count_state_known, count_state_q, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_header_valid_known, hdr_valid_o, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_accept_known, hdr_fire && hdr_holds_q ? hdr_accept_i : 1'b0, clk_i, rst_ni)
   // the sampled-value check reads the reset as a synchronous disable
   /* verilator lint_off SYNCASYNCNET */
-  `ILA_ASSERT_STABLE(HeaderStable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_header_stable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
-  `ILA_ASSERT(OneHeaderPerCommand,
+  `ILA_ASSERT(a_one_header_per_command,
               32'(open_q) == 32'(count_state_q != COUNT_IDLE) + 32'(hdr_valid_q), clk_i, rst_ni)
-  `ILA_ASSERT(BankOwners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
+  `ILA_ASSERT(a_bank_owners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
               rst_ni)
-  `ILA_ASSERT(BanksApart,
+  `ILA_ASSERT(a_banks_apart,
               gen_string_valid && emit_busy |-> count_holds_q && count_bank_q != head_bank_q,
               clk_i, rst_ni)
-  `ILA_ASSERT(BankRuleSteady,
+  `ILA_ASSERT(a_bank_rule_steady,
               handoff && count_holds_q && head_valid_q |-> count_bank_q != head_bank_q, clk_i,
               rst_ni)
-  `ILA_ASSERT(FieldStringsBounded, gen_string_valid |-> 32'(strings_q) < Strings, clk_i, rst_ni)
-  `ILA_ASSERT(EntriesOnlyAccepted, entry_valid_o |-> head_valid_q && head_started_q, clk_i, rst_ni)
-  `ILA_ASSERT(AcceptIntoFreeSlot, accept |-> !tail_valid_q, clk_i, rst_ni)
-  `ILA_ASSERT(HeldOnlyByOkInsert,
+  `ILA_ASSERT(a_field_strings_bounded, gen_string_valid |-> 32'(strings_q) < Strings, clk_i, rst_ni)
+  `ILA_ASSERT(a_entries_only_accepted, entry_valid_o |-> head_valid_q && head_started_q, clk_i,
+              rst_ni)
+  `ILA_ASSERT(a_accept_into_free_slot, accept |-> !tail_valid_q, clk_i, rst_ni)
+  `ILA_ASSERT(a_held_only_by_ok_insert,
               hdr_valid_q && hdr_holds_q |-> hdr_q.opcode == OP_INSERT && hdr_q.status == ST_OK,
               clk_i, rst_ni)
-  `ILA_ASSERT(GenOnlyWhileCounting, gen_busy |-> count_state_q == COUNT_WAIT, clk_i, rst_ni)
-  `ILA_ASSERT(EmitIdleWhenFree, !head_started_q |-> !emit_busy, clk_i, rst_ni)
-  `ILA_COVER(CountDuringEmission, gen_string_valid && entry_valid_o, clk_i, rst_ni)
-  `ILA_COVER(HeaderDuringEmission, hdr_fire && entry_valid_o, clk_i, rst_ni)
-  `ILA_COVER(RefuseDuringEmission, refuse && entry_valid_o, clk_i, rst_ni)
-  `ILA_COVER(BothBanksAccepted, head_valid_q && tail_valid_q, clk_i, rst_ni)
+  `ILA_ASSERT(a_gen_only_while_counting, gen_busy |-> count_state_q == COUNT_WAIT, clk_i, rst_ni)
+  `ILA_ASSERT(a_emit_idle_when_free, !head_started_q |-> !emit_busy, clk_i, rst_ni)
+  `ILA_COVER(c_count_during_emission, gen_string_valid && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(c_header_during_emission, hdr_fire && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(c_refuse_during_emission, refuse && entry_valid_o, clk_i, rst_ni)
+  `ILA_COVER(c_both_banks_accepted, head_valid_q && tail_valid_q, clk_i, rst_ni)
 
 endmodule
