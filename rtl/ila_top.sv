@@ -1,3 +1,5 @@
+`include "ila_assert.svh"
+
 module ila_top
   import ila_pkg::*;
 (
@@ -85,12 +87,12 @@ module ila_top
   result_t fetched_result;
   logic result_taken;
 
-  logic upd_write_valid;
-  logic upd_write_ready;
-  entry_write_t upd_write;
-  logic upd_commit_valid;
-  logic upd_commit_ready;
-  commit_t upd_commit;
+  logic update_write_valid;
+  logic update_write_ready;
+  entry_write_t update_write;
+  logic update_commit_valid;
+  logic update_commit_ready;
+  commit_t update_commit;
 
   logic cmd_valid;
   logic cmd_ready;
@@ -128,12 +130,12 @@ module ila_top
       .lookup_valid_i     (lookup_tvalid_i),
       .lookup_ready_o     (lookup_tready_o),
       .lookup_i           (lookup_in),
-      .write_valid_i      (upd_write_valid),
-      .write_ready_o      (upd_write_ready),
-      .write_i            (upd_write),
-      .commit_valid_i     (upd_commit_valid),
-      .commit_ready_o     (upd_commit_ready),
-      .commit_i           (upd_commit),
+      .write_valid_i      (update_write_valid),
+      .write_ready_o      (update_write_ready),
+      .write_i            (update_write),
+      .commit_valid_i     (update_commit_valid),
+      .commit_ready_o     (update_commit_ready),
+      .commit_i           (update_commit),
       .result_taken_i     (result_taken),
       .slot_lookup_valid_o(slot_lookup_valid),
       .slot_lookup_o      (slot_lookup),
@@ -297,12 +299,12 @@ module ila_top
       .entry_i        (entry),
       .entry_last_i   (entry_last),
       .hdr_accept_o   (hdr_accept),
-      .write_valid_o  (upd_write_valid),
-      .write_ready_i  (upd_write_ready),
-      .write_o        (upd_write),
-      .commit_valid_o (upd_commit_valid),
-      .commit_ready_i (upd_commit_ready),
-      .commit_o       (upd_commit),
+      .write_valid_o  (update_write_valid),
+      .write_ready_i  (update_write_ready),
+      .write_o        (update_write),
+      .commit_valid_o (update_commit_valid),
+      .commit_ready_i (update_commit_ready),
+      .commit_o       (update_commit),
       .cpl_valid_o    (cpl_valid),
       .cpl_ready_i    (cpl_ready),
       .cpl_o          (cpl),
@@ -343,5 +345,29 @@ module ila_top
       .cpl_status_i     (stat_cpl_status),
       .cpl_moves_i      (stat_cpl_moves)
   );
+
+`ifndef SYNTHESIS
+  // every accepted lookup gives one result after the fixed latency of the interface
+  logic lookup_fire;
+  logic expected_valid;
+  logic [TAG_W-1:0] expected_tag;
+
+  assign lookup_fire = lookup_tvalid_i && lookup_tready_o;
+
+  ila_delay #(
+      .Width(TAG_W),
+      .Depth(LOOKUP_LATENCY)
+  ) u_expected_result (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(lookup_fire),
+      .data_i (lookup_in.tag),
+      .valid_o(expected_valid),
+      .data_o (expected_tag)
+  );
+`endif
+
+  `ILA_ASSERT(a_lookup_latency, fetched_valid == expected_valid, clk_i, rst_n)
+  `ILA_ASSERT(a_result_tag, fetched_valid |-> fetched_result.tag == expected_tag, clk_i, rst_n)
 
 endmodule

@@ -128,7 +128,7 @@ bind ila_top ila_top_cover u_top_cover (
     .read_fire_i             (axil_arvalid_i && axil_arready_o),
     .lookups_outstanding_i   (u_search_arbiter.outstanding_q != '0),
     .command_in_progress_i   (cmd_busy != '0),
-    .entry_write_waiting_i   (upd_write_valid),
+    .entry_write_waiting_i   (update_write_valid),
     .register_write_waiting_i(u_reg_block.pending_q),
     .result_stalled_i        (result_tvalid_o && !result_tready_i),
     .delete_commit_i         (slot_commit_valid && slot_commit.clr.valid && !slot_commit.set.valid)
