@@ -201,6 +201,12 @@ package ila_case_pkg;
       return s;
     endfunction
 
+    local function void count_record(case_record r, const ref string tokens[$], input rec_kind_e kind);
+      if (tokens.size() != 2) fail({tokens[0], " takes one field"});
+      r.kind = kind;
+      r.count = dec(tokens, 1);
+    endfunction
+
     function bit load(string path);
       int fd;
       string line;
@@ -282,21 +288,13 @@ package ila_case_pkg;
             continue;
           end
           "stream": begin
-            if (tokens.size() != 2) fail("stream takes one field");
-            r.kind = REC_STREAM;
-            r.count = dec(tokens, 1);
+            count_record(r, tokens, REC_STREAM);
             if (pool.num() == 0) fail("stream before any key");
           end
           "sync": r.kind = REC_SYNC;
-          "idle": begin
-            if (tokens.size() != 2) fail("idle takes one field");
-            r.kind = REC_IDLE;
-            r.count = dec(tokens, 1);
-          end
+          "idle": count_record(r, tokens, REC_IDLE);
           "reset": begin
-            if (tokens.size() != 2) fail("reset takes one field");
-            r.kind = REC_RESET;
-            r.count = dec(tokens, 1);
+            count_record(r, tokens, REC_RESET);
             if (r.count < 1) fail("reset needs at least one cycle");
           end
           "measure": begin
@@ -339,15 +337,9 @@ package ila_case_pkg;
             r.count = dec(tokens, 2);
             if (r.name == "cpl" && r.count < 0) fail("skew cpl needs a count of zero or more");
           end
-          "stall": begin
-            if (tokens.size() != 2) fail("stall takes one field");
-            r.kind = REC_STALL;
-            r.count = dec(tokens, 1);
-          end
+          "stall": count_record(r, tokens, REC_STALL);
           "hold": begin
-            if (tokens.size() != 2) fail("hold takes one field");
-            r.kind = REC_HOLD;
-            r.count = dec(tokens, 1);
+            count_record(r, tokens, REC_HOLD);
             if (r.count < 0) fail("hold needs a count of zero or more");
           end
           "end": begin
