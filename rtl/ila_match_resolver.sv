@@ -14,6 +14,7 @@ module ila_match_resolver
     input  logic                                      rst_ni,
     input  logic                                      lookup_valid_i,
     input  logic    [    TAG_W-1:0]                   lookup_tag_i,
+    input  logic    [NUM_BANKS-1:0]                   lookup_bank_enable_i,
     input  logic                                      commit_valid_i,
     input  commit_t                                   commit_i,
     input  logic    [NUM_BANKS-1:0][BANK_ENTRIES-1:0] hits_i,
@@ -37,6 +38,8 @@ module ila_match_resolver
 
   // lookup to result, cycle 4 to cycle 11
   localparam int unsigned ResultStages = 7;
+  // lookup to the bank stage, cycle 4 to cycle 8
+  localparam int unsigned EnableStages = 4;
 
   typedef struct packed {
     logic any;
@@ -159,6 +162,7 @@ module ila_match_resolver
   end
 
   logic [ResultStages-1:0] valid_q;
+  logic [EnableStages-1:0][NUM_BANKS-1:0] bank_enable_q;
   logic [NUM_BANKS-1:0][BANK_ENTRIES-1:0] hits_q;
   logic [NUM_ENTRIES-1:0] gated_hits;
   logic [NumGroups-1:0] group_any_q;
@@ -174,6 +178,18 @@ module ila_match_resolver
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[ResultStages-2:0], lookup_valid_i};
+    end
+  end
+
+  // bank enables, cycles 5 to 8
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid_i) begin
+      bank_enable_q[0] <= lookup_bank_enable_i;
+    end
+    for (int stage = 1; stage < EnableStages; stage++) begin
+      if (valid_q[stage-1]) begin
+        bank_enable_q[stage] <= bank_enable_q[stage-1];
+      end
     end
   end
 
@@ -198,6 +214,8 @@ module ila_match_resolver
   end
 
   // cycle 8: lowest group in every bank
+  // Banks outside the lookup's region are dropped here because a macro that is not searched may
+  // hold its last hit vector or return any value.
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -205,7 +223,7 @@ module ila_match_resolver
         logic [GroupBits-1:0] offset;
         lowest = lowest_set(TreeWidth'(group_any_q[bank*GroupsPerBank+:GroupsPerBank]));
         offset = group_index_q[bank*GroupsPerBank+int'(lowest.index)];
-        bank_any_q[bank]  <= lowest.any;
+        bank_any_q[bank]  <= lowest.any && bank_enable_q[EnableStages-1][bank];
         bank_addr_q[bank] <= BANK_ADDR_W'({lowest.index, offset});
       end
     end
@@ -245,6 +263,11 @@ module ila_match_resolver
       .data_o (result_tag_o)
   );
 
+  function automatic logic in_region(logic [NUM_BANKS-1:0] region,
+                                     logic [ENTRY_W-BANK_ADDR_W-1:0] bank);
+    return region[bank];
+  endfunction
+
   `ILA_ASSERT_KNOWN(a_lookup_valid_known, lookup_valid_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_commit_valid_known, commit_valid_i, clk_i, rst_ni)
   `ILA_ASSERT(a_tag_known, !lookup_valid_i || !$isunknown(lookup_tag_i), clk_i, rst_ni)
@@ -255,8 +278,15 @@ module ila_match_resolver
   `ILA_ASSERT(a_set_ordered,
               !(commit_valid_i && commit_i.set.valid) || (commit_i.set.lo <= commit_i.set.hi),
               clk_i, rst_ni)
-  `ILA_ASSERT(a_hits_known, !valid_q[1] || !$isunknown(hits_i), clk_i, rst_ni)
-  `ILA_ASSERT(a_idle_hits_zero, valid_q[1] || (hits_i == '0), clk_i, rst_ni)
+  `ILA_ASSERT(a_bank_enable_known, !lookup_valid_i || !$isunknown(lookup_bank_enable_i), clk_i,
+              rst_ni)
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
+    `ILA_ASSERT(a_hits_known, !(valid_q[1] && bank_enable_q[1][bank]) || !$isunknown(hits_i[bank]),
+                clk_i, rst_ni)
+  end
+  `ILA_ASSERT(a_hit_in_region, result_valid_o && result_hit_o |-> in_region(
+                               $past(lookup_bank_enable_i, ResultStages),
+                               result_entry_o[ENTRY_W-1:BANK_ADDR_W]), clk_i, rst_ni)
   `ILA_ASSERT(a_tag_aligned, tag_valid == result_valid_o, clk_i, rst_ni)
   `ILA_ASSERT(a_miss_entry_zero, !result_valid_o || result_hit_o || (result_entry_o == '0), clk_i,
               rst_ni)

@@ -195,17 +195,18 @@ module ila_top
   end
 
   ila_match_resolver u_match_resolver (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .lookup_valid_i(search_valid),
-      .lookup_tag_i  (search_tag),
-      .commit_valid_i(bank_commit_valid),
-      .commit_i      (bank_commit),
-      .hits_i        (bank_hits),
-      .result_valid_o(resolved_valid),
-      .result_tag_o  (resolved_tag),
-      .result_hit_o  (resolved_hit),
-      .result_entry_o(resolved_entry)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .lookup_valid_i      (search_valid),
+      .lookup_tag_i        (search_tag),
+      .lookup_bank_enable_i(search_bank_enable),
+      .commit_valid_i      (bank_commit_valid),
+      .commit_i            (bank_commit),
+      .hits_i              (bank_hits),
+      .result_valid_o      (resolved_valid),
+      .result_tag_o        (resolved_tag),
+      .result_hit_o        (resolved_hit),
+      .result_entry_o      (resolved_entry)
   );
 
   ila_delay #(

@@ -10,6 +10,7 @@ module tb_match_resolver;
   localparam int unsigned RandomParts = 4;
 
   typedef logic [NUM_ENTRIES-1:0] vector_t;
+  typedef logic [NUM_BANKS-1:0] banks_t;
 
   // priority groups of the resolver, whole banks in the reduced table
   localparam int unsigned Group = (BANK_ENTRIES < 32) ? BANK_ENTRIES : 32;
@@ -24,6 +25,7 @@ module tb_match_resolver;
   typedef struct {
     slot_kind_e kind;
     logic valid;
+    banks_t enables;
     vector_t hits;
     logic change_valid;
     commit_t change;
@@ -40,6 +42,7 @@ module tb_match_resolver;
   logic rst_n = 1'b0;
   logic lookup_valid = 1'b0;
   logic [TAG_W-1:0] lookup_tag = '0;
+  banks_t lookup_bank_enable = '0;
   logic commit_valid = 1'b0;
   commit_t commit = '0;
   vector_t hits = '0;
@@ -49,17 +52,18 @@ module tb_match_resolver;
   logic [ENTRY_W-1:0] result_entry;
 
   ila_match_resolver dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .lookup_valid_i(lookup_valid),
-      .lookup_tag_i  (lookup_tag),
-      .commit_valid_i(commit_valid),
-      .commit_i      (commit),
-      .hits_i        (hits),
-      .result_valid_o(result_valid),
-      .result_tag_o  (result_tag),
-      .result_hit_o  (result_hit),
-      .result_entry_o(result_entry)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .lookup_valid_i      (lookup_valid),
+      .lookup_tag_i        (lookup_tag),
+      .lookup_bank_enable_i(lookup_bank_enable),
+      .commit_valid_i      (commit_valid),
+      .commit_i            (commit),
+      .hits_i              (hits),
+      .result_valid_o      (result_valid),
+      .result_tag_o        (result_tag),
+      .result_hit_o        (result_hit),
+      .result_entry_o      (result_entry)
   );
 
   always #5 clk = ~clk;
@@ -68,7 +72,7 @@ module tb_match_resolver;
   vector_t model_commit;
   vector_t model_history[VisibleAt+1];
   vector_t pending_hits[HitsAt];
-  logic pending_valid[HitsAt];
+  banks_t pending_searched[HitsAt];
   expect_t expected[$];
   int unsigned cycle = 0;
   int unsigned results_checked = 0;
@@ -124,27 +128,29 @@ module tb_match_resolver;
   endtask
 
   // one cycle: check this cycle's outputs, then present this cycle's slot
-  task automatic step(logic valid, vector_t lookup_hits, logic change_valid, commit_t change);
+  task automatic step(logic valid, banks_t enables, vector_t lookup_hits, logic change_valid,
+                      commit_t change);
     @(negedge clk);
     check_outputs();
 
     lookup_valid = valid;
     lookup_tag = {8'($urandom_range(255, 0)), 24'(next_tag)};
+    lookup_bank_enable = enables;
     commit_valid = change_valid;
     commit = change;
-    hits = pending_valid[HitsAt-1] ? pending_hits[HitsAt-1] : '0;
+    hits = unsearched_hits(hits, pending_searched[HitsAt-1], pending_hits[HitsAt-1]);
     for (int unsigned stage = HitsAt - 1; stage > 0; stage--) begin
-      pending_hits[stage]  = pending_hits[stage-1];
-      pending_valid[stage] = pending_valid[stage-1];
+      pending_hits[stage] = pending_hits[stage-1];
+      pending_searched[stage] = pending_searched[stage-1];
     end
-    pending_hits[0]  = lookup_hits;
-    pending_valid[0] = valid;
+    pending_hits[0] = lookup_hits;
+    pending_searched[0] = valid ? enables : '0;
 
     if (valid) begin
       expect_t item;
       item.due = cycle + ResultAt;
       item.tag = lookup_tag;
-      first_hit(lookup_hits & model_commit, item.hit, item.entry);
+      first_hit(lookup_hits & bank_mask(enables) & model_commit, item.hit, item.entry);
       expected.push_back(item);
       next_tag++;
     end
@@ -155,12 +161,51 @@ module tb_match_resolver;
     cycle++;
   endtask
 
+  function automatic vector_t bank_mask(banks_t enables);
+    vector_t mask;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      mask[bank*BANK_ENTRIES+:BANK_ENTRIES] = {BANK_ENTRIES{enables[bank]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic vector_t random_words();
+    vector_t vector;
+    logic [31:0] bits = '0;
+    for (int unsigned index = 0; index < NUM_ENTRIES; index++) begin
+      if (index % 32 == 0) bits = $urandom();
+      vector[index] = bits[index%32];
+    end
+    return vector;
+  endfunction
+
+  // A bank that is not searched gives zeros, ones, random bits or its previous output, so the
+  // resolver has to drop it by the lookup's bank enables alone.
+  function automatic vector_t unsearched_hits(vector_t previous, banks_t searched,
+                                              vector_t searched_hits);
+    vector_t other;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: other = '0;
+      1: other = '1;
+      2: other = random_words();
+      default: other = previous;
+    endcase
+    return (searched_hits & bank_mask(searched)) | (other & ~bank_mask(searched));
+  endfunction
+
   // stimulus is queued as slots so that a single call site drives the ports
   slot_t schedule[$];
 
+  function automatic void region_slot(logic valid, banks_t enables, vector_t lookup_hits,
+                                      logic change_valid, commit_t change);
+    schedule.push_back('{SLOT_FIXED, valid, enables, lookup_hits, change_valid, change});
+  endfunction
+
   function automatic void slot(logic valid, vector_t lookup_hits, logic change_valid,
                                commit_t change);
-    schedule.push_back('{SLOT_FIXED, valid, lookup_hits, change_valid, change});
+    region_slot(valid, '1, lookup_hits, change_valid, change);
   endfunction
 
   function automatic void idle(int unsigned cycles);
@@ -168,11 +213,11 @@ module tb_match_resolver;
   endfunction
 
   function automatic void random_slots(int unsigned count);
-    repeat (count) schedule.push_back('{SLOT_RANDOM, 1'b0, '0, 1'b0, '0});
+    repeat (count) schedule.push_back('{SLOT_RANDOM, 1'b0, '0, '0, 1'b0, '0});
   endfunction
 
   function automatic void reset_slot();
-    schedule.push_back('{SLOT_RESET, 1'b0, '0, 1'b0, '0});
+    schedule.push_back('{SLOT_RESET, 1'b0, '0, '0, 1'b0, '0});
   endfunction
 
   task automatic apply_reset();
@@ -181,12 +226,13 @@ module tb_match_resolver;
     lookup_valid = 1'b0;
     commit_valid = 1'b0;
     hits = '0;
+    lookup_bank_enable = '0;
     expected.delete();
     model_commit = '0;
     for (int unsigned stage = 0; stage <= VisibleAt; stage++) model_history[stage] = '0;
     for (int unsigned stage = 0; stage < HitsAt; stage++) begin
-      pending_hits[stage]  = '0;
-      pending_valid[stage] = 1'b0;
+      pending_hits[stage] = '0;
+      pending_searched[stage] = '0;
     end
     repeat (3) @(negedge clk);
     cycle += 4;
@@ -302,6 +348,22 @@ module tb_match_resolver;
     return vector;
   endfunction
 
+  // whole table, a region of whole banks, no bank (a disabled profile) or any set of banks
+  function automatic banks_t random_enables();
+    banks_t enables = '0;
+    int unsigned first = $urandom_range(NUM_BANKS - 1, 0);
+    int unsigned last = $urandom_range(NUM_BANKS - 1, first);
+    case ($urandom_range(
+        7, 0
+    ))
+      0, 1: enables = '1;
+      2, 3, 4, 5: for (int unsigned bank = first; bank <= last; bank++) enables[bank] = 1'b1;
+      6: enables = '0;
+      default: enables = NUM_BANKS'($urandom());
+    endcase
+    return enables;
+  endfunction
+
   // committed set between roughly a fifth and four fifths of the table
   function automatic commit_t random_commit(vector_t current);
     commit_t change = '0;
@@ -367,6 +429,19 @@ module tb_match_resolver;
       slot(1'b1, one_hot(1500) | one_hot(3000), 1'b0, '0);
       idle(8);
 
+      // a bank outside the region is dropped even when all its committed entries hit
+      slot(1'b0, '0, 1'b1, clear_only(0, NUM_ENTRIES - 1));
+      slot(1'b0, '0, 1'b1, set_only(BANK_ENTRIES + 7, BANK_ENTRIES + 7));
+      slot(1'b0, '0, 1'b1, set_only(5 * BANK_ENTRIES + 9, 5 * BANK_ENTRIES + 9));
+      idle(3);
+      region_slot(1'b1, banks_t'(8'b1111_0000), '1, 1'b0, '0);
+      region_slot(1'b1, banks_t'(8'b0000_1111), '1, 1'b0, '0);
+      region_slot(1'b1, banks_t'(8'b1100_0000), '1, 1'b0, '0);
+      region_slot(1'b1, banks_t'(8'b0000_0000), '1, 1'b0, '0);
+      region_slot(1'b1, banks_t'(8'b0010_0000), one_hot(BANK_ENTRIES + 7), 1'b0, '0);
+      region_slot(1'b1, banks_t'(8'b1111_1101), one_hot(BANK_ENTRIES + 7), 1'b0, '0);
+      idle(8);
+
       // clear before set in one change
       change.clr = make_range(0, NUM_ENTRIES - 1);
       change.set = make_range(BANK_ENTRIES - 1, BANK_ENTRIES);
@@ -397,10 +472,10 @@ module tb_match_resolver;
           logic change_valid;
           valid = ($urandom_range(7, 0) != 0);
           change_valid = ($urandom_range(3, 0) == 0);
-          step(valid, valid ? random_hits() : '0, change_valid, change_valid ? random_commit(
-               model_commit) : '0);
+          step(valid, random_enables(), valid ? random_hits() : '0, change_valid,
+               change_valid ? random_commit(model_commit) : '0);
         end
-        default: step(next.valid, next.hits, next.change_valid, next.change);
+        default: step(next.valid, next.enables, next.hits, next.change_valid, next.change);
       endcase
     end
 
