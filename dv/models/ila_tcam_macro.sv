@@ -19,6 +19,28 @@ module ila_tcam_macro (
 
   localparam int unsigned SearchStages = 2;
 
+  // output of a bank that is not searched, chosen by +tcam_idle=zero|hold|random
+  typedef enum {
+    IDLE_ZERO,
+    IDLE_HOLD,
+    IDLE_RANDOM
+  } idle_mode_e;
+
+  idle_mode_e idle_mode;
+
+  initial begin
+    string mode;
+    idle_mode = IDLE_ZERO;
+    if ($value$plusargs("tcam_idle=%s", mode)) begin
+      case (mode)
+        "zero":   idle_mode = IDLE_ZERO;
+        "hold":   idle_mode = IDLE_HOLD;
+        "random": idle_mode = IDLE_RANDOM;
+        default:  $fatal(1, "%m: +tcam_idle=%s is not zero, hold or random", mode);
+      endcase
+    end
+  end
+
   logic [KEY_W-1:0] value_q[BANK_ENTRIES];
   logic [KEY_W-1:0] care_q[BANK_ENTRIES];
   logic [BANK_ENTRIES-1:0] match_q;
@@ -40,9 +62,18 @@ module ila_tcam_macro (
       for (int entry = 0; entry < BANK_ENTRIES; entry++) begin
         match[entry] = ((search_key_i ^ value_q[entry]) & care_q[entry]) == '0;
       end
+    end else if (idle_mode == IDLE_RANDOM) begin
+      logic [31:0] bits;
+      bits = '0;
+      for (int entry = 0; entry < BANK_ENTRIES; entry++) begin
+        if (entry % 32 == 0) bits = $urandom();
+        match[entry] = bits[entry%32];
+      end
     end
-    match_q <= match;
-    hit_q   <= match_q;
+    if (search_valid_i || idle_mode != IDLE_HOLD) begin
+      match_q <= match;
+    end
+    hit_q <= match_q;
   end
 
   assign hit_o = hit_q;
@@ -93,7 +124,8 @@ module ila_tcam_macro (
         end
       end
     end
-    shadow_mismatch_q <= primed_q[SearchStages] && (hit_o != expected);
+    shadow_mismatch_q <= primed_q[SearchStages] && (hit_o != expected) &&
+        (late_search_valid_q[SearchStages-1] || idle_mode == IDLE_ZERO);
   end
 
   // random power-up contents, the same in the array and its shadow

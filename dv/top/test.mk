@@ -1,5 +1,5 @@
 TOP_CASES := ranges fields status profile back2back delete_chain r5_write reset stall write_offset \
-	churn_s1 churn_s2 churn_s3 stress disabled_region
+	churn_s1 churn_s2 churn_s3 stress disabled_region region_isolation region_isolation_random
 TOP_TESTS := $(addprefix top_,$(TOP_CASES))
 TESTS += $(TOP_TESTS)
 
@@ -24,6 +24,8 @@ TOP_SEED_churn_s2 := 23
 TOP_SEED_churn_s3 := 24
 TOP_SEED_stress := 25
 TOP_SEED_disabled_region := 22
+TOP_SEED_region_isolation := 28
+TOP_SEED_region_isolation_random := 29
 
 # overlapped commands, a held completion port and reset under load, with lookups every cycle
 OVERLAP_CASES := overlap_o1 overlap_o2 overlap_o3 overlap_cplfull overlap_reset
@@ -47,6 +49,10 @@ TOP_ARGS_churn_s1 := +always_ready
 TOP_ARGS_churn_s2 := +always_ready
 TOP_ARGS_churn_s3 := +always_ready
 TOP_ARGS_stress := +stress
+
+# banks that are not searched hold their last hit vector or give random bits
+TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
+TOP_ARGS_region_isolation_random := +tcam_idle=random
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)

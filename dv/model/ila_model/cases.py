@@ -20,6 +20,7 @@ SEED_RESET = 0x5EED0008
 SEED_STALL = 0x5EED0009
 SEED_WRITE_OFFSET = 0x5EED000A
 SEED_DISABLED_REGION = 0x5EED000B
+SEED_REGION_ISOLATION = 0x5EED000C
 
 
 def prf(profile, offset):
@@ -1019,6 +1020,56 @@ def case_disabled_region(seed=SEED_DISABLED_REGION):
     return s
 
 
+# two profiles whose rules match the same keys, looked up in turn
+
+def case_region_isolation(seed=SEED_REGION_ISOLATION):
+    s = Scenario("lookups of two profiles with rules on the same keys, and of a disabled profile", seed)
+    w = s.writer
+    for profile, first, last in ((0, 0, 3), (1, 4, 7)):
+        s.setup(profile, first, last, [(enc.MODE_PREFIX, 0), None, None], {0: encoded(0, 0), 1: 1})
+    w.sync()
+
+    w.comment("rules in the first and last bank of each region, some on the same keys")
+    exact = 0xFFFF << 16
+    for profile, rule, low, high, word in ((0, 40, 0, 999, None), (0, 2100, 3000, 3999, 7),
+                                           (0, 3900, 0, 65535, 9), (1, 4100, 500, 1999, None),
+                                           (1, 5300, 3000, 3999, 7), (1, 8100, 0, 65535, 8)):
+        if word is None:
+            s.insert(profile, rule, [(low, high)])
+        else:
+            s.insert(profile, rule, [(low, high)], value=word << 16, care=exact)
+    w.sync()
+
+    probes = [{0: 250}, {0: 1500}, {0: 700}, {0: 3500, 1: 7}, {0: 3500}, {0: 12345, 1: 9},
+              {0: 12345, 1: 8}, {0: 60000, 1: 1}]
+    w.comment("each key by profile 1, 0, 0, disabled profile 2 and 1 in turn")
+    for words in probes:
+        for profile in (1, 0, 0, 2, 1):
+            s.lookup(profile, words)
+    w.comment("every order of two profiles on every key")
+    for words in probes:
+        for other in probes:
+            s.lookup(0, words)
+            s.lookup(1, other)
+            s.lookup(1, words)
+            s.lookup(0, other)
+    w.sync()
+
+    w.comment("random streams of the same keys, with the hits of profile 0 moved to profile 1 midway")
+    for profile in (0, 1, 2):
+        for words in probes:
+            w.key(profile, field_vector(words))
+    w.stream(6000)
+    s.delete(0, 40)
+    s.insert(1, 4097, [(0, 299)])
+    s.delete(1, 8100)
+    s.insert(0, 3000, [(0, 65535)], value=8 << 16, care=exact)
+    w.sync()
+    w.stream(6000)
+    w.sync()
+    return s
+
+
 CASES = {
     "ranges": case_ranges,
     "fields": case_fields,
@@ -1035,4 +1086,6 @@ CASES = {
     "churn_s3": lambda seed=None: case_churn(seed, 2),
     "stress": case_stress,
     "disabled_region": case_disabled_region,
+    "region_isolation": case_region_isolation,
+    "region_isolation_random": case_region_isolation,
 }
