@@ -53,7 +53,8 @@ acceptance cycle.
        slot's commit change updates the commit vector
    * - 8 to 10
      - ``ila_match_resolver``
-     - Priority reduction across groups and banks, then a spare stage
+     - Priority reduction across the groups of each bank, banks outside the
+       lookup's region dropped, reduction across banks, then a spare stage
    * - 11
      - ``ila_action_fetch``
      - Action read request or a slot's action write, taken into the RAM
@@ -94,10 +95,11 @@ Key construction
 
 The key builder samples the lookup's profile in its first stage and carries
 the placement selects and bank enables with the lookup, so one lookup is never
-built from two settings. The range encoder is one combinational datapath for
-all modes. It forms a reflection mask from the low bit of each chunk's upper
-neighbour, applies it, and writes each chunk as a fence code at chunk 1, 2 or
-4.
+built from two settings. The bank enables gate the search valid of each bank
+and also travel with the lookup to the match resolver. The range encoder is
+one combinational datapath for all modes. It forms a reflection mask from the
+low bit of each chunk's upper neighbour, applies it, and writes each chunk as
+a fence code at chunk 1, 2 or 4.
 
 Rule expander
 -------------
@@ -312,11 +314,17 @@ TCAM macro contract
 
 A bank search compares the key presented in cycle *n* against the array as it
 stands in that cycle and returns the 1,024-bit hit vector in cycle *n* + 2. A
-bank that is not searched in cycle *n* must return an all-zero vector in cycle
-*n* + 2. The resolver does not mask the banks outside a lookup's region, so
-this is what keeps the rules of other profiles out of the lookup, and the
-resolver asserts it for cycles without a lookup. A write presented in cycle
-*n* affects only searches presented after cycle *n*.
+write presented in cycle *n* affects only searches presented after cycle *n*.
+
+The output of a bank that is not searched in cycle *n* may hold an earlier
+vector or take any value in cycle *n* + 2. The match resolver keeps the rules
+of other profiles out of a lookup without help from the macro. It carries the
+lookup's bank enables for four stages and clears the hit of every bank outside
+the region in cycle 8, after that bank's own reduction, which costs one gate
+per bank rather than one per entry. The resolver asserts that every reported
+hit lies in a bank of the lookup's region. The macro model returns zeros from
+an unsearched bank by default and holds its last vector or gives random bits
+when the testbench passes ``+tcam_idle=hold`` or ``+tcam_idle=random``.
 
 The macro is a testbench model, so synthesis and timing use the timing abstract
 ``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must

@@ -221,7 +221,9 @@ Results
      - hit
      - High when a rule matched
 
-A lookup whose profile is disabled searches no bank and returns a miss.
+A lookup searches only the banks of its profile's region and can match only
+that profile's rules. A lookup whose profile is disabled searches no bank and
+returns a miss.
 
 Key construction
 ----------------
