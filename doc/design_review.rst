@@ -7,7 +7,8 @@ below was shown with a concrete failing case, and the plan was fixed before
 the RTL was written. A second reading of the plan later added D1 to D3. The
 command overlap of the update engine, which plans a command while the previous
 insert writes, was reviewed the same way before its RTL was written and added
-O1 to O4. The last column names the test or run that covers the case.
+O1 to O4. A reading of the specification against the RTL added A1, which was
+fixed in the RTL and shown failing on the earlier RTL. The last column names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -178,3 +179,16 @@ O1 to O4. The last column names the test or run that covers the case.
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
        reset_both_stages_busy), ``make test-top_overlap_cplfull``,
        ``make test-top_overlap_reset``
+   * - A1
+     - Lookups are kept out of other profiles' banks only by the TCAM macro
+       returning an all-zero hit vector when it is not searched. A macro that
+       holds its last output lets a lookup of profile 0 that misses in its own
+       banks report the entry of profile 1 that the previous lookup hit.
+     - serious
+     - The resolver carries each lookup's bank enables with it and clears the
+       hit of every bank outside the lookup's region after the bank's own
+       reduction. An unsearched bank's output may be anything.
+     - ``make test-match_resolver`` (random enables, unsearched banks giving
+       zeros, ones, random or held vectors), ``make
+       test-top_region_isolation`` (``+tcam_idle=hold``), ``make
+       test-top_region_isolation_random`` (``+tcam_idle=random``)
