@@ -54,6 +54,15 @@ TOP_ARGS_stress := +stress
 TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
+# exact fills, oversized expansions, one rule number churned, profiles interleaved
+REVIEW_CASES := exact_fill interleave full_churn
+TOP_CASES += $(REVIEW_CASES)
+TOP_TESTS += $(addprefix top_,$(REVIEW_CASES))
+TESTS += $(addprefix top_,$(REVIEW_CASES))
+TOP_SEED_exact_fill := 41
+TOP_SEED_interleave := 42
+TOP_SEED_full_churn := 43
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \

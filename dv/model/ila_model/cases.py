@@ -1089,3 +1089,438 @@ CASES = {
     "region_isolation": case_region_isolation,
     "region_isolation_random": case_region_isolation,
 }
+
+
+# three prefix fields, so that one rule can reach a whole region
+
+WIDE_FIELDS = [(enc.MODE_PREFIX, 0), (enc.MODE_PREFIX, 1), (enc.MODE_PREFIX, 2)]
+WIDE_SELECTS = {0: encoded(0, 0), 1: encoded(1, 0), 2: encoded(2, 0), 3: 3}
+WIDE_GROUP_CARE = 0xFFFF << 48
+
+
+def prefix_range(count, variant=0):
+    """Range whose prefix cover has exactly count strings."""
+    if count == 1:
+        return (0, 65535)
+    lower = count // 2
+    upper = count - lower
+    below = min(((1 << lower) - 1) << (variant % (16 - lower)), 32767)
+    above = min(((1 << upper) - 1) << ((variant // 2) % (16 - upper)), 32767)
+    bounds = (32768 - below, 32767 + above)
+    if len(enc.mode_strings(enc.MODE_PREFIX, *bounds)) != count:
+        raise ValueError("range [%d, %d] is not of %d strings" % (bounds[0], bounds[1], count))
+    return bounds
+
+
+def wide_ranges(counts, variant=0):
+    return [prefix_range(count, variant + 3 * index) for index, count in enumerate(counts)]
+
+
+def wide_probes(ranges, group):
+    """Both corners of the rule, its middle and one value past each bound."""
+    lows = [low for low, _ in ranges]
+    highs = [high for _, high in ranges]
+    middles = [(low + high) // 2 for low, high in ranges]
+    probes = [lows, highs, middles]
+    for index in range(3):
+        for value in (lows[index] - 1, highs[index] + 1):
+            if 0 <= value <= 65535:
+                probe = list(middles)
+                probe[index] = value
+                probes.append(probe)
+    return [{0: a, 1: b, 2: c, 3: group} for a, b, c in probes]
+
+
+class WideScenario(Scenario):
+    """Rules of three prefix fields, each tagged in key word 3 with its own rule number."""
+
+    def __init__(self, title, seed):
+        super().__init__(title, seed)
+        self.present = {}
+
+    def wide_insert(self, profile, rule, counts, status=dev.ST_OK, variant=0, group=None):
+        ranges = wide_ranges(counts, variant)
+        group = rule if group is None else group
+        outcome = self.insert(profile, rule, ranges, value=group << 48, care=WIDE_GROUP_CARE)
+        self.expect(outcome.status, status, "insert of rule %d" % rule)
+        if status == dev.ST_OK:
+            self.present[rule] = (profile, ranges, group)
+        return outcome
+
+    def wide_delete(self, profile, rule, status=dev.ST_OK):
+        outcome = self.delete(profile, rule)
+        self.expect(outcome.status, status, "delete of rule %d" % rule)
+        if status == dev.ST_OK:
+            self.present.pop(rule)
+        return outcome
+
+    def probe_all(self, rules=None):
+        w = self.writer
+        w.sync()
+        for rule in sorted(self.present if rules is None else rules):
+            profile, ranges, group = self.present[rule]
+            for words in wide_probes(ranges, group):
+                self.lookup(profile, words)
+        w.sync()
+
+    def pool(self, rules):
+        for rule in rules:
+            profile, ranges, group = self.present[rule]
+            for words in wide_probes(ranges, group)[:3]:
+                self.writer.key(profile, field_vector(words))
+
+
+SEED_EXACT_FILL = 0x5EED0201
+
+
+# rules that fill a region or a budget exactly, oversized expansions, and one rule number churned
+
+def case_exact_fill(seed=SEED_EXACT_FILL):
+    s = WideScenario("rules that fill a region or a budget exactly, and one rule number churned", seed)
+    w = s.writer
+    s.setup(0, 0, 0, WIDE_FIELDS, WIDE_SELECTS, budget=1024)
+    s.setup(1, 1, 4, WIDE_FIELDS, WIDE_SELECTS, budget=4096)
+    s.setup(2, 5, 7, WIDE_FIELDS, WIDE_SELECTS, budget=65535)
+    w.sync()
+
+    def status():
+        w.sync()
+        w.rd(dev.REG_STATUS)
+        w.sync()
+
+    w.comment("one rule of 1024 entries fills the one-bank region and meets the budget exactly")
+    s.wide_insert(0, 500, (16, 8, 8))
+    s.wide_insert(0, 10, (1, 1, 1), dev.ST_FULL)
+    s.wide_insert(0, 500, (1, 1, 1), dev.ST_EXISTS)
+    s.wide_delete(0, 501, dev.ST_NOT_FOUND)
+    s.wide_insert(0, 1023, (1, 1, 2), dev.ST_FULL)
+    s.probe_all()
+    status()
+    s.wide_delete(0, 500)
+    s.expect(w.cfg(prf(0, dev.PRF_BUDGET), 1023), 0, "budget write")
+    s.wide_insert(0, 500, (16, 8, 8), dev.ST_BUDGET)
+    s.wide_insert(0, 500, (30, 30, 1))
+    s.wide_delete(0, 500)
+    s.expect(w.cfg(prf(0, dev.PRF_BUDGET), 1024), 0, "budget write")
+    status()
+
+    w.comment("expansions above 16,383 entries are refused FULL and never placed in the free entries")
+    s.wide_insert(2, 6000, (26, 26, 26), dev.ST_FULL)
+    s.wide_insert(2, 6001, (30, 30, 30), dev.ST_FULL)
+    s.wide_insert(2, 6002, (16, 16, 12))
+    s.wide_insert(2, 6003, (26, 26, 26), dev.ST_FULL)
+    s.wide_insert(2, 6002, (26, 26, 26), dev.ST_EXISTS)
+    s.probe_all([6002])
+    s.wide_delete(2, 6002)
+    s.wide_insert(2, 7000, (17, 2, 1))
+    s.wide_insert(2, 5200, (26, 26, 26), dev.ST_FULL)
+    status()
+
+    w.comment("a four-bank region filled by one rule, then by two rules that each fill their gap")
+    s.wide_insert(1, 3000, (16, 16, 16))
+    s.wide_insert(1, 1024, (1, 1, 1), dev.ST_FULL)
+    s.probe_all([3000])
+    s.wide_delete(1, 3000)
+    s.wide_insert(1, 1100, (16, 16, 8))
+    s.wide_insert(1, 4000, (16, 8, 16))
+    s.wide_insert(1, 5119, (1, 1, 1), dev.ST_FULL)
+    s.wide_delete(1, 1100)
+    s.wide_insert(1, 3000, (8, 16, 16))
+    s.probe_all([3000, 4000])
+    s.wide_delete(1, 4000)
+    s.wide_delete(1, 3000)
+    status()
+
+    w.comment("the last free entries of the region taken by a rule in the middle, moving blocks both ways")
+    for rule, variant in ((1500, 0), (2500, 1), (3500, 2), (4500, 3)):
+        s.wide_insert(1, rule, (7, 8, 16), variant=variant)
+    s.pool([1500, 2500, 3500, 4500])
+    w.stream(2000)
+    chain = s.wide_insert(1, 3000, (8, 8, 8), variant=5)
+    w.comment("rule 3000 moved %d blocks with %d entry moves" % (len(chain.moved), chain.moves))
+    s.wide_insert(1, 3001, (1, 1, 1), dev.ST_FULL)
+    s.wide_delete(1, 3000)
+    s.wide_insert(1, 2000, (8, 8, 8), variant=7)
+    s.wide_delete(1, 1500)
+    s.wide_insert(1, 4095, (16, 8, 7), variant=9)
+    s.wide_insert(1, 1025, (1, 1, 1), dev.ST_FULL)
+    s.probe_all()
+    status()
+
+    w.comment("one rule number inserted and deleted again and again beside two fixed rules")
+    s.wide_insert(0, 100, (8, 28, 1))
+    s.wide_insert(0, 900, (10, 30, 1), variant=2)
+    # the region has 500 free entries, so 500 fits exactly and 504 is FULL
+    sizes = [(20, 25, 1), (18, 28, 1), (1, 1, 1), (10, 25, 1), (4, 5, 25), (7, 9, 8), (2, 2, 1),
+             (25, 20, 1), (30, 16, 1), (1, 1, 2)]
+    numbers = [700, 700, 101, 700, 0, 1023, 899, 901, 700, 99]
+    for turn in range(40):
+        size = sizes[turn % len(sizes)]
+        number = numbers[turn % len(numbers)] if turn % 3 else 700
+        fits = size[0] * size[1] * size[2] <= w.device.free(0)
+        outcome = s.wide_insert(0, number, size, dev.ST_OK if fits else dev.ST_FULL, variant=turn)
+        if outcome.status == dev.ST_OK:
+            s.wide_delete(0, number)
+        else:
+            s.wide_delete(0, number, dev.ST_NOT_FOUND)
+        if turn % 10 == 9:
+            status()
+    s.wide_insert(0, 700, (20, 25, 1), variant=3)
+    s.wide_insert(0, 702, (1, 1, 1), dev.ST_FULL)
+    s.probe_all()
+    status()
+
+    w.comment("deletes of rule numbers never inserted, then inserts at those numbers")
+    for number in (0, 99, 101, 899, 901, 1023):
+        s.wide_delete(0, number, dev.ST_NOT_FOUND)
+    s.wide_delete(0, 700)
+    for number, size in ((0, (2, 1, 1)), (1023, (3, 1, 1)), (101, (4, 1, 1)), (899, (5, 1, 1))):
+        s.wide_insert(0, number, size, variant=number)
+    s.probe_all()
+    for number in sorted(s.present):
+        s.wide_delete(s.present[number][0], number)
+    status()
+
+    w.comment("with every rule deleted, each region takes a rule of all its entries again")
+    s.wide_insert(0, 512, (16, 8, 8), variant=11)
+    s.wide_insert(1, 1024, (16, 16, 16), variant=13)
+    s.wide_insert(2, 7167, (16, 16, 12), variant=15)
+    s.probe_all()
+    status()
+    for address in (dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+
+def skew_header(s, offset, beats, address, data, command_wins):
+    """Profile write taken offset cycles after a header, which wins when the write takes effect in its cycle."""
+    w = s.writer
+    if w.registers:
+        w.sync()
+    w.lines.append("skew hdr %d" % offset)
+    mixed = w.mixed
+    w.mixed = True
+    if command_wins:
+        outcome = w.cmd(beats)
+        response = w.device.write(address, data, 0xF, ((beats[0] >> 4) & 3,))
+    else:
+        response = w.device.write(address, data)
+        outcome = w.cmd(beats)
+    w.mixed = mixed
+    w.registers = True
+    w.window_log.append(("skew",))
+    w.lines.append("cfg %03x %08x %x %x" % (address, data, 0xF, response))
+    if response == dev.RESP_OKAY:
+        w._restate()
+    return outcome, response
+
+
+SEED_INTERLEAVE = 0x5EED0202
+
+
+# commands of four profiles back to back, with profile writes on the register port meanwhile
+
+def case_interleave(seed=SEED_INTERLEAVE):
+    s = WideScenario("commands of different profiles back to back, and profile writes against them", seed)
+    w = s.writer
+    s.setup(0, 0, 3, WIDE_FIELDS, WIDE_SELECTS, budget=4096)
+    s.setup(1, 4, 4, WIDE_FIELDS, WIDE_SELECTS, budget=1024)
+    s.setup(2, 5, 6, WIDE_FIELDS, WIDE_SELECTS, budget=2048)
+    w.sync()
+
+    for profile, rule, counts in ((0, 200, (30, 30, 1)), (0, 1200, (30, 30, 1)), (0, 2200, (30, 30, 1)),
+                                  (0, 3200, (30, 30, 1)), (1, 4200, (28, 25, 1)), (1, 5000, (2, 2, 1)),
+                                  (2, 5300, (8, 8, 8)), (2, 6000, (8, 8, 8))):
+        s.wide_insert(profile, rule, counts, variant=rule)
+    w.sync()
+    w.comment("free entries by profile: %s" % ", ".join(str(w.device.free(p)) for p in range(3)))
+    s.pool(sorted(s.present))
+
+    w.comment("each command names another profile than the one before, and every region ends up full")
+    # the register records are spread over the commands, which queue up behind the first insert
+    w.mixed = True
+    w.stream(3000)
+    s.wide_insert(0, 1700, (16, 30, 1), variant=1)
+    w.idle(2500)
+    s.expect(w.cfg(prf(3, dev.PRF_BUDGET), 333), 0, "budget write of an idle profile")
+    s.wide_insert(1, 4500, (16, 20, 1), variant=2)
+    w.idle(2500)
+    s.expect(w.cfg(prf(0, dev.PRF_BUDGET), 77), 2, "budget write of a profile with rules")
+    s.wide_insert(2, 5800, (16, 16, 4), variant=3)
+    s.wide_insert(1, 4100, (1, 1, 1), dev.ST_FULL)
+    w.idle(2500)
+    s.expect(w.cfg(prf(3, dev.PRF_RANGE), range_register(WIDE_FIELDS)), 0, "range write of an idle profile")
+    s.wide_insert(0, 3900, (4, 4, 1), variant=4)
+    s.wide_delete(1, 4200)
+    s.wide_insert(1, 4100, (25, 28, 1), variant=5)
+    for offset, value in zip(dev.PRF_KEY_SEL, select_registers(WIDE_SELECTS)):
+        w.idle(600)
+        s.expect(w.cfg(prf(3, offset), value), 0, "select write of an idle profile")
+    s.wide_delete(2, 5300)
+    s.wide_insert(0, 10, (1, 1, 1), dev.ST_FULL)
+    w.idle(2500)
+    s.expect(w.cfg(prf(1, dev.PRF_RANGE), 0), 2, "range write of a profile with rules")
+    s.wide_insert(2, 5400, (8, 8, 8), variant=6)
+    s.wide_delete(0, 2200)
+    w.idle(2500)
+    s.expect(w.cfg(prf(3, dev.PRF_CTRL), ctrl_value(7, 7)), 0, "enable of an idle profile")
+    s.wide_insert(2, 5500, (1, 1, 1), dev.ST_FULL)
+    s.wide_insert(0, 2300, (30, 30, 1), variant=7)
+    w.idle(2500)
+    s.expect(w.cfg(prf(2, dev.PRF_CTRL), ctrl_value(5, 7)), 2, "region write of a profile with rules")
+    w.idle(2500)
+    w.rd(dev.REG_ERROR)
+    s.wide_delete(1, 4500)
+    s.wide_delete(2, 6000)
+    s.wide_delete(0, 3900)
+    s.wide_insert(1, 4600, (16, 20, 1), variant=8)
+    s.wide_insert(2, 6100, (8, 8, 8), variant=9)
+    w.idle(2500)
+    s.expect(w.cfg(dev.REG_ERROR, 1), 0, "error clear")
+    s.wide_insert(0, 3950, (4, 4, 1), variant=10)
+    w.idle(2500)
+    w.rd(dev.REG_ERROR)
+    w.mixed = False
+    w.sync()
+    s.probe_all()
+    w.rd(dev.REG_STATUS)
+    w.sync()
+
+    w.comment("the profile enabled meanwhile takes a rule of its whole bank")
+    s.wide_insert(3, 7500, (16, 8, 8), status=dev.ST_BUDGET)
+    s.expect(w.cfg(prf(3, dev.PRF_BUDGET), 1024), 0, "budget write")
+    s.wide_insert(3, 7500, (16, 8, 8))
+    s.wide_insert(3, 7168, (1, 1, 1), dev.ST_FULL)
+    s.probe_all([7500])
+    s.wide_delete(3, 7500)
+    w.sync()
+
+    w.comment("an enable of profile 3 taken one to seven cycles before a delete header of profile 3")
+    s.disable(3)
+    w.sync()
+    for offset in range(-7, 0):
+        outcome, response = skew_header(s, offset, dev.delete_beats(3, 7500), prf(3, dev.PRF_CTRL),
+                                        ctrl_value(7, 7), offset == -1)
+        w.sync()
+        w.rd(dev.REG_ERROR)
+        w.cfg(dev.REG_ERROR, 3)
+        w.comment("offset %d: delete %s, write %s" % (offset, dev.STATUS_NAMES[outcome.status],
+                                                    "refused" if response else "applied"))
+        s.disable(3)
+        w.sync()
+
+    w.comment("an enable of profile 3 taken with and after a refused header of profile 3")
+    for offset in range(0, 4):
+        skew_header(s, offset, dev.delete_beats(3, 7500), prf(3, dev.PRF_CTRL), ctrl_value(7, 7), True)
+        w.sync()
+        w.cfg(dev.REG_ERROR, 3)
+        w.sync()
+
+    w.comment("writes of profile 3 against headers of profile 2, which never refuse them")
+    for offset in (-1, 0, 1, 2):
+        skew_header(s, offset, dev.delete_beats(2, 6100), prf(3, dev.PRF_BUDGET), 500 + offset, True)
+        w.sync()
+        s.wide_insert(2, 6100, (8, 8, 8), variant=9)
+        w.sync()
+    for address in (dev.REG_ERROR, prf(3, dev.PRF_CTRL), prf(3, dev.PRF_BUDGET), dev.REG_CMD_OK,
+                    dev.REG_CMD_REFUSED, dev.REG_MOVES, dev.REG_STATUS):
+        w.rd(address)
+    return s
+
+
+def field_counts(entries):
+    """String counts of three prefix fields whose product is entries, or None."""
+    for first in range(min(entries, 30), 0, -1):
+        if entries % first:
+            continue
+        rest = entries // first
+        for second in range(min(rest, 30), 0, -1):
+            if rest % second == 0 and rest // second <= 30:
+                return (first, second, rest // second)
+    return None
+
+
+SEED_FULL_CHURN = 0x5EED0203
+
+
+# a region kept at or near full while rules come and go, with FULL decided by a single entry
+
+def case_full_churn(seed=SEED_FULL_CHURN):
+    s = WideScenario("a one-bank region kept full under churn, with fits and refusals of one entry", seed)
+    w = s.writer
+    s.setup(0, 2, 2, WIDE_FIELDS, WIDE_SELECTS, budget=1024)
+    s.setup(1, 3, 3, WIDE_FIELDS, WIDE_SELECTS, budget=1024)
+    w.sync()
+    low, high = 2048, 3071
+
+    def absent():
+        while True:
+            number = s.rng.randint(low, high)
+            if number not in s.present:
+                return number
+
+    def exact(limit):
+        size = limit
+        while field_counts(size) is None:
+            size -= 1
+        return size
+
+    def above(limit):
+        size = limit + 1
+        while field_counts(size) is None:
+            size += 1
+        return size
+
+    w.comment("rules inserted until the region is exactly full")
+    while w.device.free(0):
+        size = min(w.device.free(0), s.rng.choice((4, 12, 30, 60, 90, 150)))
+        s.wide_insert(0, absent(), field_counts(exact(size)), variant=s.rng.randrange(64))
+    s.wide_insert(1, 3500, (10, 10, 1))
+    w.sync()
+    s.pool(s.rng.sample(sorted(r for r in s.present if r < 3072), 6))
+    w.rd(dev.REG_STATUS)
+    w.sync()
+
+    w.comment("each round deletes one or two rules, then refuses one entry more than is free and fills it exactly")
+    w.stream(4000)
+    for turn in range(60):
+        present = sorted(r for r in s.present if s.present[r][0] == 0)
+        victims = s.rng.sample(present, 1 if turn % 3 else 2)
+        for number in victims:
+            s.wide_delete(0, number)
+        if turn % 4 == 0:
+            s.wide_delete(0, absent(), dev.ST_NOT_FOUND)
+        free = w.device.free(0)
+        s.wide_insert(0, victims[0] if turn % 2 else absent(), field_counts(above(free)), dev.ST_FULL,
+                      variant=turn)
+        if turn % 5 == 0:
+            s.wide_insert(1, 3500, (1, 1, 1), dev.ST_EXISTS)
+        number = victims[0] if turn % 2 else absent()
+        s.wide_insert(0, number, field_counts(exact(free)), variant=turn + 1)
+        while w.device.free(0):
+            s.wide_insert(0, absent(), field_counts(exact(w.device.free(0))), variant=turn + 2)
+        s.wide_insert(0, absent(), (1, 1, 1), dev.ST_FULL)
+        if turn % 10 == 9:
+            w.sync()
+            w.rd(dev.REG_STATUS)
+            w.sync()
+            w.stream(4000)
+    s.probe_all()
+    for number in sorted(s.present):
+        s.wide_delete(s.present[number][0], number)
+    w.sync()
+    w.rd(dev.REG_STATUS)
+    w.sync()
+    w.comment("the emptied region takes one rule of all its entries")
+    s.wide_insert(0, 2560, (16, 8, 8), variant=5)
+    s.probe_all()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+CASES.update({
+    "exact_fill": case_exact_fill,
+    "interleave": case_interleave,
+    "full_churn": case_full_churn,
+})
