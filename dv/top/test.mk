@@ -55,13 +55,14 @@ TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
 # exact fills, oversized expansions, one rule number churned, profiles interleaved
-REVIEW_CASES := exact_fill interleave full_churn
+REVIEW_CASES := exact_fill interleave full_churn reset_packet
 TOP_CASES += $(REVIEW_CASES)
 TOP_TESTS += $(addprefix top_,$(REVIEW_CASES))
 TESTS += $(addprefix top_,$(REVIEW_CASES))
 TOP_SEED_exact_fill := 41
 TOP_SEED_interleave := 42
 TOP_SEED_full_churn := 43
+TOP_SEED_reset_packet := 44
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)

@@ -1519,8 +1519,59 @@ def case_full_churn(seed=SEED_FULL_CHURN):
         w.rd(address)
     return s
 
+
+SEED_RESET_PACKET = 0x5EED0204
+
+
+# reset while a long packet is on the command stream, at several beats into it
+
+def case_reset_packet(seed=SEED_RESET_PACKET):
+    s = WideScenario("reset in the middle of a long command packet, then a clean header", seed)
+    w = s.writer
+    for number in (100, 1500):
+        for words in wide_probes(wide_ranges((6, 5, 1), number), number)[:3]:
+            w.key(0, field_vector(words))
+    for turn, (wait, cycles) in enumerate(((2, 1), (5, 2), (9, 3), (17, 1), (33, 2), (70, 3))):
+        w.comment("turn %d: reset about %d cycles into a 64-beat packet" % (turn, wait))
+        s.setup(0, 0, 1, WIDE_FIELDS, WIDE_SELECTS)
+        w.sync()
+        for number in (100, 700, 1500):
+            s.wide_insert(0, number, (6, 5, 1), variant=number)
+        w.sync()
+        w.stream(200)
+        w.sync()
+        # an insert opcode with far too many beats, whose pattern beats look like headers
+        long_packet = dev.insert_beats(0, 900, [(1, 2)], 0x900)
+        long_packet += [dev.header_beat(dev.OP_DELETE, 0, 100)] * 57
+        w.cmd(long_packet)
+        w.idle(wait)
+        w.reset(cycles)
+        s.present = {}
+        w.cfg(prf(2, dev.PRF_BUDGET), 40 + turn)
+        w.rd(dev.REG_ERROR)
+        s.lookup(0, {0: 32768, 1: 32768, 2: 0, 3: 100})
+        s.delete(0, 100)
+        w.sync()
+        w.comment("the first beat after reset is a header, and the table is empty")
+        s.setup(0, 0, 1, WIDE_FIELDS, WIDE_SELECTS)
+        w.sync()
+        s.wide_delete(0, 100, dev.ST_NOT_FOUND)
+        s.wide_insert(0, 700, (6, 5, 1), variant=turn)
+        s.wide_insert(0, 1024, (10, 9, 10), variant=turn)
+        s.probe_all()
+        for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_ERROR,
+                        prf(2, dev.PRF_BUDGET)):
+            w.rd(address)
+        w.sync()
+        s.wide_delete(0, 700)
+        s.wide_delete(0, 1024)
+        s.disable(0)
+        w.sync()
+    return s
+
 CASES.update({
     "exact_fill": case_exact_fill,
     "interleave": case_interleave,
     "full_churn": case_full_churn,
+    "reset_packet": case_reset_packet,
 })
