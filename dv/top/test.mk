@@ -55,7 +55,7 @@ TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
 # exact fills, oversized expansions, one rule number churned, profiles interleaved
-REVIEW_CASES := exact_fill interleave full_churn reset_packet
+REVIEW_CASES := exact_fill interleave full_churn reset_packet profile_soak
 TOP_CASES += $(REVIEW_CASES)
 TOP_TESTS += $(addprefix top_,$(REVIEW_CASES))
 TESTS += $(addprefix top_,$(REVIEW_CASES))
@@ -63,6 +63,7 @@ TOP_SEED_exact_fill := 41
 TOP_SEED_interleave := 42
 TOP_SEED_full_churn := 43
 TOP_SEED_reset_packet := 44
+TOP_SEED_profile_soak := 45
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)

@@ -1569,9 +1569,113 @@ def case_reset_packet(seed=SEED_RESET_PACKET):
         w.sync()
     return s
 
+
+SEED_PROFILE_SOAK = 0x5EED0205
+
+
+# random rules on four profiles of random layout, with profile writes to one quiet profile at a time
+
+def case_profile_soak(seed=SEED_PROFILE_SOAK, commands=700):
+    s = Scenario("random commands on four profiles, and profile writes racing the other profiles", seed)
+    w = s.writer
+    rng = s.rng
+    cuts = sorted(rng.sample(range(1, 8), 3))
+    bounds = [0] + cuts + [8]
+    for profile in range(4):
+        fields = []
+        selects = {19: 3}
+        word = 0
+        for field in range(3):
+            if field == 0 or rng.random() < 0.75:
+                mode = rng.choice(sorted(enc.MODE_CHUNK))
+                fields.append((mode, field))
+                for part in range(enc.mode_words(mode)):
+                    selects[word] = encoded(field, part)
+                    word += 1
+            else:
+                fields.append(None)
+        s.setup(profile, bounds[profile], bounds[profile + 1] - 1, fields, selects,
+                budget=rng.choice([300, 900, 1024, 2048, 65535]))
+    w.sync()
+
+    present = {}
+    quiet = None
+    left = 0
+    tag_care = 0xFFFF << (16 * 19)
+    for turn in range(commands):
+        # a quiet profile takes no command and no lookup until the window closes
+        if quiet is None and rng.random() < 0.04:
+            quiet = rng.randrange(4)
+            left = rng.randrange(2, 12)
+            if rng.random() < 0.4:
+                for number in [n for n, p in present.items() if p == quiet]:
+                    s.delete(quiet, number)
+                    present.pop(number)
+            w.sync()
+            w.mixed = True
+            offset = rng.choice((dev.PRF_CTRL, dev.PRF_CTRL, dev.PRF_BUDGET, dev.PRF_RANGE) + dev.PRF_KEY_SEL)
+            if offset == dev.PRF_CTRL:
+                first = rng.randrange(8)
+                value = ctrl_value(first, rng.randrange(first, 8), enable=rng.random() < 0.85)
+            elif offset == dev.PRF_BUDGET:
+                value = rng.choice([1, 50, 900, 4096, 65535])
+            else:
+                value = rng.getrandbits(32)
+            w.idle(rng.randrange(400))
+            w.cfg(prf(quiet, offset), value)
+
+        profile = rng.randrange(4)
+        if profile == quiet:
+            profile = (profile + 1) % 4
+        settings = w.device.profiles[profile]
+        low, high = settings.region if settings.enabled else (0, 8191)
+        mine = [n for n, p in present.items() if p == profile]
+        draw = rng.random()
+        if mine and draw < 0.22:
+            number = rng.choice(mine)
+            s.delete(profile, number)
+            present.pop(number)
+        elif draw < 0.26:
+            s.delete(profile, rng.randint(low, high))
+        else:
+            number = rng.randint(low, high) if rng.random() < 0.9 else rng.choice(mine or [low])
+            ranges = [random_range(rng, rng.choice((0, 1, 2, 3, 3, 3))) for _ in range(3)]
+            outcome = s.insert(profile, number, ranges, value=(number & 0xFFFF) << (16 * 19), care=tag_care)
+            if outcome.status == dev.ST_OK:
+                present[number] = profile
+
+        if quiet is not None:
+            left -= 1
+            if left == 0:
+                w.mixed = False
+                w.sync()
+                quiet = None
+        if present and rng.random() < 0.3:
+            number = rng.choice(sorted(present))
+            if present[number] != quiet:
+                rule = w.device.rules[number]
+                words = {field: rng.randrange(65536) for field in range(3)}
+                for field, bounds_of_field in enumerate(rule.ranges):
+                    if bounds_of_field is not None:
+                        words[field] = rng.randint(*bounds_of_field)
+                words[3] = number
+                s.lookup(present[number], words)
+        if rng.random() < 0.02:
+            w.hold(rng.randrange(200, 3000))
+        if quiet is None and rng.random() < 0.05:
+            w.sync()
+            w.rd(dev.REG_STATUS)
+            w.sync()
+    w.mixed = False
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_ERROR, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
 CASES.update({
     "exact_fill": case_exact_fill,
     "interleave": case_interleave,
     "full_churn": case_full_churn,
     "reset_packet": case_reset_packet,
+    "profile_soak": case_profile_soak,
 })
