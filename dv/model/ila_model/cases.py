@@ -1636,7 +1636,9 @@ def case_profile_soak(seed=SEED_PROFILE_SOAK, commands=700):
             s.delete(profile, number)
             present.pop(number)
         elif draw < 0.26:
-            s.delete(profile, rng.randint(low, high))
+            number = rng.randint(low, high)
+            if s.delete(profile, number).status == dev.ST_OK:
+                present.pop(number)
         else:
             number = rng.randint(low, high) if rng.random() < 0.9 else rng.choice(mine or [low])
             ranges = [random_range(rng, rng.choice((0, 1, 2, 3, 3, 3))) for _ in range(3)]
