@@ -1417,6 +1417,16 @@ def case_interleave(seed=SEED_INTERLEAVE):
         w.cfg(dev.REG_ERROR, 3)
         w.sync()
 
+    w.comment("an enable of profile 3 taken in and just after the cycle of a refused completion of profile 3")
+    for offset in range(0, 3):
+        outcome, response = w.skewed("cpl", offset, dev.delete_beats(3, 7500), prf(3, dev.PRF_CTRL),
+                                     ctrl_value(7, 7))
+        s.expect(outcome.status, dev.ST_PROFILE, "delete of a disabled profile")
+        s.expect(response, dev.RESP_OKAY, "enable after the completion")
+        w.sync()
+        s.disable(3)
+        w.sync()
+
     w.comment("writes of profile 3 against headers of profile 2, which never refuse them")
     for offset in (-1, 0, 1, 2):
         skew_header(s, offset, dev.delete_beats(2, 6100), prf(3, dev.PRF_BUDGET), 500 + offset, True)
