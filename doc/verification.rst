@@ -115,6 +115,30 @@ high.
    * - ``overlap_cplfull``, ``overlap_reset``
      - Commands with the completion port held not ready, and reset while
        commands are planned, written and queued
+   * - ``edges``
+     - Every mode on every range field position, with all three fields
+       enabled, on single values, two-value ranges and halves at 0, 32767,
+       32768 and 65535, the full range and [1, 65534]. The rule's care bits
+       hold the unused encoded words and a zero select at zero.
+   * - ``priority``
+     - First match across banks, a rule that straddles a bank boundary, equal
+       rules at adjacent numbers, one rule at entries 0 and 4095 of a region,
+       a value that matches two strings of one rule, the same ranges in two
+       profiles, extreme tags and actions, and entry 8191
+   * - ``header``
+     - Reserved header bits, range fields of a delete and of a disabled
+       field, the upper half of the action beat, every unknown opcode as one
+       and as seven beats, refusals returning the header's profile and rule
+   * - ``registers``
+     - Every offset of the map read, every read-only and unmapped offset
+       written, every profile register of every profile written with random
+       data, strobes and low address bits, ``ERROR`` cleared bit by bit, a
+       read and a write taken in one cycle, ``STATUS`` and a refused profile
+       write while completions are held, and the counters read while lookups
+       and commands flow
+   * - ``stall_update``
+     - Result-port stalls of 20, 150 and 2,500 cycles with 15 lookups
+       outstanding while an insert moves up to 56 blocks and a delete runs
 
 Top-level churn stress
 ----------------------
@@ -188,107 +212,292 @@ A result counts once for each kind of change in its window. Two results that
 both fall inside one command's move chain are accepted in either order,
 because the model does not order the commit changes of one chain.
 
-Features and corner cases
--------------------------
+Traceability
+------------
 
-Each row names a feature or rule of the interface specification or a corner
-case named in the block's requirements, the tests that check it, and the cover points that
-show the stimulus reached it. Cover points are described in `Cover points`_.
+Every requirement of the block and every section of the interface
+specification is listed below with the tests and proofs that check it. A
+top-level case ``<case>`` runs as ``make test-top_<case>``, a unit test
+``<name>`` as ``make test-<name>``, and a proof task with the make target
+given. Where only part of a requirement is checked, the row says so, and the
+unchecked part is listed again in `Unchecked requirements`_.
+
+Block requirements
+~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 30 36
+   :widths: 28 24 48
 
-   * - Feature or corner case
-     - Tests
-     - Cover points
-   * - Seven range modes on each range field, lookup side
-     - ``range_encoder``, ``key_builder``, ``top_ranges``, ``top_fields``
-     - ``lookup_modes_cg``
-   * - Seven range modes on each range field, rule side
-     - ``rule_expander``, ``rule_expander_w8``, ``top_ranges``,
-       ``top_fields``
-     - ``rule_modes_cg``
-   * - Match if and only if in range, [0, 65535], [1, 65534], chunk
-       boundaries crossed by one value, odd and even differences of the most
-       significant chunk
-     - ``rule_expander_w8``, ``rule_expander_w4``, ``top_ranges``,
-       ``model``, ``formal-expander``
-     - ``rule_modes_cg``, ``lookup_modes_cg``, ``expansion_cases_cg``
-   * - Every row of the two expansion case tables and of the partial
-       encoding, at each chunk size
+   * - Requirement
+     - Test or make target
+     - What is checked
+   * - Prefix, SRGE, DIRPE and CGFE encodings bit for bit, with the middle,
+       top, bottom and regular cases, reflected extensions and partial
+       encodings of CGFE
+     - ``model``, ``range_encoder``, ``rule_expander``,
+       ``rule_expander_w8``, ``rule_expander_w4``, ``formal-expander``,
+       ``formal-ci``
+     - The model against the worked examples of the specification and a
+       brute-force cover of every 8-bit range. The lookup-side code of every
+       mode against a reference encoder at every 8-bit value and at 16-bit
+       corners. The strings emitted for every range at 8 and 4 bits in all
+       seven modes against the model, and random 16-bit rules.
+   * - Encoding chosen at run time, four profiles, a mode per range field
+     - ``key_builder``, ``ranges``, ``fields``, ``edges``
+     - Each mode in each profile, each mode on each of the three field
+       positions with all three fields enabled, profile changes between
+       lookups
+   * - A profile changes only while its region is empty, otherwise it is
+       refused with an error
+     - ``reg_block``, ``regs_pair``, ``profile``, ``write_offset``,
+       ``registers``
+     - Refusal with a rule present and with a command in progress (in
+       ``registers`` while the completion is held), SLVERR and the PROFILE
+       bit, the write accepted once the region is empty
+   * - Eight banks of 1,024 entries, hit vector two cycles after the key
+     - ``tcam_bank``, ``delete_chain``, ``priority``
+     - The macro model against a reference array, including a write in and
+       after the cycle of a search. At the top, every entry of the table
+       filled, and a rule across a bank boundary.
+   * - Action table of 8,192 × 64 bits
+     - ``action_fetch``, ``priority``
+     - Action reads beside writes. At the top, actions of all ones and of
+       the top bit alone at entries 0, 4095 and 8191.
+   * - Lookups on a 512-bit stream with a 32-bit tag, results in order
+     - every top-level case, ``priority``
+     - Payload held until the transfer, tag returned, results in acceptance
+       order, tags 0, 0x7FFFFFFF, 0x80000000 and 0xFFFFFFFF
+   * - Rule commands and completions on 128-bit streams
+     - ``cmd_if``, ``status``, ``header``
+     - Packet parsing, every completion field compared in full
+   * - Configuration on 32-bit AXI4-Lite
+     - ``reg_block``, ``profile``, ``registers``
+     - See the register rows of the next table
+   * - Key builder selects and aligns fields per profile
+     - ``key_builder``, ``fields``, ``edges``
+     - Every one of the 64 select values on random settings, one encoded
+       word in two key words, disabled profiles
+   * - Pipelined range key encoder
+     - ``range_encoder``
+     - Every mode on every 8-bit value and on corner and random 16-bit
+       values, against a reference encoder
+   * - Rule expander: all four encodings, one entry per cycle, cross
+       product, budget checked before the table is touched
      - ``rule_expander``, ``rule_expander_w8``, ``rule_expander_w4``,
-       ``top_ranges``
-     - ``expansion_cases_cg``
-   * - CGFE at chunk 1 emits exactly the strings of SRGE, and CGFE never
-       needs more strings than DIRPE at its chunk or SRGE
-     - ``rule_expander_w8``, ``model``, ``top_churn_s1``
-     - ``rule_modes_cg``
-   * - Cross product of range fields, entry order
-     - ``rule_expander``, ``top_fields``
-     - ``count_during_emission``
-   * - Every completion status, per opcode, and the precedence of causes
-     - ``cmd_if``, ``top_status``, ``overlap_o3``
-     - ``completion_cg``
-   * - Malformed packets refused with FORMAT
-     - ``cmd_if``, ``top_status``
-     - ``unknown_opcode``, ``insert_too_short``, ``insert_too_long``,
-       ``insert_without_beats``, ``delete_with_beats``
-   * - Four commands in progress stop intake, completion port stalls
-     - ``cmd_if``, ``overlap_cplfull``
-     - ``intake_held_at_four``, ``completion_stall``
-   * - Insert placement, upward and downward chains, a chain to a region
-       edge, a long chain
-     - ``update_engine``, ``top_back2back``, ``top_delete_chain``
-     - ``upward_chain``, ``downward_chain``, ``split_chain``,
-       ``chain_to_region_end``, ``chain_to_region_start``, ``chain_cg``
-   * - Delete of a rule while lookups that hit it are in flight, with the
-       table full and a long move chain
-     - ``top_delete_chain``
-     - ``delete_under_lookups``, ``chain_cg``
-   * - Commit change in a lookup's slot, taking effect after that lookup
-     - ``search_arbiter``, ``match_resolver``, ``ordering``, ``top_stress``
-     - ``commit_in_lookup_slot``, ``commit_in_write_slot``
-   * - Write slots under a full lookup load, at most one in 16 cycles
-     - ``search_arbiter``, ``top_churn_s1``, ``formal-ordering``
-     - ``write_under_full_load``, ``write_held_by_spacing``,
-       ``write_then_lookups``
-   * - Limit of outstanding lookups, result-port stall, latency after the
-       stall
-     - ``search_arbiter``, ``result_queue``, ``top_stall``
-     - ``lookup_held_at_limit``, ``result_stall``,
-       ``stall_with_full_pipeline``, ``backlog_drains``
-   * - Reset in mid traffic
-     - ``top_reset``, ``overlap_reset``, ``cmd_if``, ``reg_block``
-     - ``reset_with_lookups``, ``reset_with_command``,
-       ``reset_with_entry_write``, ``reset_with_register_write``,
-       ``reset_with_result_stall``
-   * - A transfer in the first cycle after reset, on every port
-     - ``top_reset``, ``reset_sync``
-     - ``lookup_first_cycle``, ``command_first_cycle``,
-       ``register_write_first_cycle``, ``register_read_first_cycle``
-   * - Every register, read and written, and the refusal of every write to a
-       read-only or unmapped address
-     - ``reg_block``, ``top_profile``
-     - ``read_cg``, ``write_cg``, ``read_unmapped``, ``write_unmapped``,
-       ``write_no_strobe``
-   * - Every cause of a profile write refusal, and every profile register
-       refused and applied
-     - ``reg_block``, ``top_profile``
-     - ``profile_write_cg``, ``refused_rules_present``,
-       ``refused_command_in_progress``, ``refused_bank_order``,
-       ``refused_overlap``, ``refused_reserved_mode``,
-       ``refused_unplaced_word``
-   * - A profile write and a command header of the same profile in one cycle
-       and one cycle apart
-     - ``regs_pair``, ``top_write_offset``
-     - ``profile_write_meets_header``, ``profile_write_after_header``
-   * - An error in the cycle of the clear of its bit
-     - ``reg_block``
-     - ``error_clear_meets_error``
-   * - Disabled profile searches no bank
-     - ``key_builder``, ``top_disabled_region``
-     - ``disabled_profile_lookup``
+       ``status``, ``fields``
+     - Strings, cross-product order, BUDGET refusals with the occupied
+       count of ``STATUS`` unchanged. The rate of one entry per cycle is not
+       measured on its own.
+   * - Update engine: priority order across banks, move chains, one atomic
+       valid flip per rule, no half rule seen, no present rule missed during
+       a move
+     - ``update_engine``, ``ordering``, ``formal-ci``, ``back2back``,
+       ``delete_chain``, ``overlap_o1`` to ``overlap_o3``, ``stress``,
+       ``stall_update``
+     - Placement and moves against a placement model, the atomicity proof on
+       the 16-entry table, and at the top every result within the versions
+       that its window allows, with lookups aimed at moved, inserted and
+       deleted rules
+   * - Search arbiter gives table writes at most one cycle in sixteen
+     - ``search_arbiter``, ``formal-ci``, every top-level case
+     - Spacing proven unbounded on the small table. At the top, every cycle
+       in which ``lookup_tready`` is low below the limit must be 16 or more
+       cycles after the previous one.
+   * - Pipelined priority tree across 8,192 hits
+     - ``match_resolver``, ``priority``
+     - Every entry alone and with a lower entry of its group, priority
+       across banks, commit changes in a lookup's slot
+   * - Action fetch and in-order result queue
+     - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``
+     - In-order results under stalls, latency after a stall
+   * - Register and command block
+     - ``reg_block``, ``cmd_if``, ``regs_pair``
+     - See the interface specification rows below
+   * - Lookup rate of at least 15/16 under the churn on a table 75% full
+     - ``churn_s1`` to ``churn_s3``
+     - Accepted lookups over cycles with a lookup offered, in the
+       measurement window. The test fails below the target.
+   * - Lookup latency of at most 16 cycles
+     - ``churn_s1`` to ``churn_s3``, every top-level case
+     - Latency measured against the target. Every top-level case also
+       requires exactly 14 cycles with the result port ready.
+   * - At least one million mixed two-field rule commands a second on the
+       churn
+     - ``churn_s1`` to ``churn_s3``, ``update_engine_rate``
+     - Completions with status OK over the measurement window at 450 MHz.
+       ``update_engine_rate`` is in the known-failing list of the Makefile.
+   * - CGFE never needs more entries than DIRPE at its chunk or SRGE
+     - ``model``, ``churn_s1`` to ``churn_s3``, ``rule_expander_w8``
+     - Every 8-bit range at chunks 1, 2 and 4 and random 16-bit ranges in
+       the model. The case generator of the churn fails when a churn rule
+       breaks the rule, and the completions compare the hardware's string
+       counts with the model's.
+   * - Proof at 8-bit fields that the key matches a rule's entries exactly
+       when the value is in the range, for every range and mode
+     - ``formal-expander``, ``formal-ci``
+     - Complete for prefix, SRGE and the chunk 2 and 4 modes. CGFE at chunk 1
+       is proven at 4 bits only, and its 8-bit run is unfinished.
+   * - Proof of commit atomicity and in-order results on a 16-entry table,
+       with the bound depth
+     - ``formal-ci``
+     - Atomicity to depth 25, order and the limit of 15 outstanding lookups
+       to depth 32
+   * - Model invariants: match exactly when in range, first match equal to
+       the rule set before or after each committed update in commit order,
+       CGFE at chunk 1 equal to SRGE
+     - ``model``, every top-level case
+     - The first and third in the model's own tests, the second by the
+       window check of the top-level testbench
+   * - [0, 65535] and [1, 65534]
+     - ``ranges``, ``edges``, ``priority``
+     - Every mode, values at and next to both ends
+   * - Ranges crossing a chunk boundary by one value
+     - ``ranges``, ``edges``, ``rule_expander_w8``
+     - The boundaries of every chunk size at 16 bits, every range at 8 bits
+   * - Odd and even differences of the most significant chunk
+     - ``ranges``, ``rule_expander_w8``, ``rule_expander_w4``
+     - Directed ranges for both parities and the tie, every range at 8 and
+       4 bits, the ``expansion_cases_cg`` cover point
+   * - Delete while lookups that hit the rule are in flight, with the table
+       full and a long move chain
+     - ``delete_chain``, ``stress``
+     - Every result against the versions of its window
+   * - No port accepts a transfer while the logic behind it is in reset
+     - every top-level case, ``reset_sync``
+     - Every ready and valid output low from the assertion of ``rst_ni``
+       until the block leaves reset, checked in every cycle
+   * - Reset in mid-traffic, and an access in the first cycle after it
+     - ``reset``, ``overlap_reset``, ``cmd_if``, ``reg_block``,
+       ``search_arbiter``, ``result_queue``
+     - Reset with lookups, a command, an entry write and a profile write in
+       flight. The testbench fails unless a lookup, a command header, a
+       register write and a register read are all taken in the first cycle
+       after reset.
+   * - Error handling of commands
+     - ``status``, ``header``, ``overlap_o3``, ``cmd_if``
+     - See the status code row of the next table
+
+Interface specification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Section
+     - Test or make target
+     - What is checked
+   * - Clock and reset
+     - ``reset``, ``overlap_reset``, ``reset_sync``
+     - Release on the second edge that samples ``rst_ni`` high, quiet ports
+       in reset, counters, errors, profiles and table cleared, old entries
+       not matched after reset
+   * - Ports
+     - every top-level case
+     - Valid and payload held until the transfer on all nine channels,
+       ``cpl_tlast_o`` high on every completion. The protection inputs change
+       every cycle in every top-level case.
+   * - Lookups, acceptance
+     - every top-level case, ``search_arbiter``, ``stall_update``
+     - ``lookup_tready_o`` never high with 15 lookups outstanding, and low
+       below the limit only while a command is in progress and with the
+       spacing of write slots. The unit test checks the exact rule.
+   * - Lookups, latency and order
+     - every top-level case, ``stall``, ``stall_update``
+     - Every result offered exactly when due, 14 cycles after a stall ends
+   * - Lookups, results
+     - every top-level case, ``priority``
+     - The whole 128-bit result beat, reserved bits included
+   * - Key construction and key word selects
+     - ``key_builder``, ``fields``, ``edges``
+     - Every select class, unused encoded words and zero selects at zero
+   * - Range modes
+     - ``range_encoder``, ``ranges``, ``edges``
+     - Every mode, every 8-bit value, 16-bit corners
+   * - Range expansion, both case tables and the partial encodings
+     - ``rule_expander_w8``, ``rule_expander_w4``, ``rule_expander``,
+       ``model``
+     - Every row, at each chunk size, against the model
+   * - SRGE in its own terms
+     - ``model``
+     - The strings of SRGE's own recursion equal those of CGFE at chunk 1
+   * - Worst cases and budget
+     - ``model``, ``profile``, ``status``
+     - The bound of every mode on corner and 2,000 random 16-bit ranges in
+       the model, with a range that reaches each bound. ``WORST0``,
+       ``WORST1`` and the budget reset value read, BUDGET refusals.
+   * - Entries of a rule
+     - ``rule_expander``, ``fields``, ``priority``
+     - Cross-product order, and the reported entry index of a lookup that
+       matches several entries of one rule
+   * - Command formats
+     - ``cmd_if``, ``status``, ``header``
+     - Beat counts, reserved and ignored bits, every unknown opcode
+   * - Completion format
+     - every top-level case
+     - Every completion compared in full, counts and moves included
+   * - Status codes
+     - ``status``, ``header``, ``overlap_o3``, ``cmd_if``
+     - All nine statuses and the precedence of causes
+   * - Profile snapshot and intake
+     - ``cmd_if``, ``write_offset``, ``regs_pair``, ``overlap_cplfull``
+     - The snapshot at the header cycle, intake stopped at four commands
+   * - Table and placement, insert placement
+     - ``update_engine``, ``model``, ``back2back``, ``delete_chain``,
+       ``overlap_o1`` to ``overlap_o3``
+     - Entry indices of results and moves of completions, predicted by the
+       model
+   * - Ordering and atomicity
+     - ``formal-ci``, ``ordering``, ``stress``, ``stall_update``, every
+       top-level case
+     - Every result within the versions that its window allows, with the
+       stress thresholds of `Top-level churn stress`_
+   * - Registers, access rules
+     - ``reg_block``, ``profile``, ``registers``
+     - Write and read handshakes, responses in the next cycle, strobes,
+       ignored address bits, unmapped and read-only accesses, a read and a
+       write of one register taken in one cycle
+   * - Register map
+     - ``reg_block``, ``profile``, ``registers``
+     - Reset values of every register, every offset read, ``STATUS`` bits
+       3 to 0 while completions are held. A counter read under traffic must
+       equal the testbench's own count of the transfers before the cycle in
+       which the read is taken.
+   * - Profile changes
+     - ``reg_block``, ``regs_pair``, ``profile``, ``write_offset``,
+       ``disabled_region``, ``registers``
+     - Every refusal cause, the delay after the last commit change, a write
+       against a header of the same profile
+   * - Churn workload
+     - ``churn_s1`` to ``churn_s3``
+     - The workload built as specified, on three seeds
+
+Unchecked requirements
+~~~~~~~~~~~~~~~~~~~~~~
+
+These requirements have no check, or are checked only in part:
+
+* The wrap of the 32-bit counters is not tested, because no test reaches
+  2\ :sup:`32` events and no counter can be preset.
+* An error in the cycle of the clear of its bit is checked at the top only
+  for an unmapped read against the clear of ADDRESS. The other meetings are
+  checked by ``reg_block``.
+* ``STATUS`` bit 4 is checked by ``reg_block`` only. The occupied count of
+  ``STATUS`` is read only while no command is in progress, because the
+  specification gives no cycle in which it changes.
+* At the top, ``lookup_tready_o`` is not checked to be low exactly when a
+  write is waiting, because the testbench cannot see the waiting write.
+  ``search_arbiter`` checks the rule exactly.
+* Settings changed while lookups of the profile are in flight are checked by
+  ``key_builder`` only. At the top a profile write is separated from the
+  lookups around it.
+* The proof of CGFE at chunk 1 at 8-bit fields is unfinished. That mode is
+  proven at 4 bits and simulated on every 8-bit range.
+* The ordering proofs are bounded at depths 25 and 32.
+* The rule expander's rate of one entry per cycle is not measured on its
+  own.
+* ``update_engine_rate`` fails, as listed in the known issues of the README.
 
 Cover points
 ------------

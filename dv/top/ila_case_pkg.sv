@@ -15,6 +15,7 @@ package ila_case_pkg;
     REC_SKEW,
     REC_STALL,
     REC_HOLD,
+    REC_PAIR,
     REC_END
   } rec_kind_e;
 
@@ -76,6 +77,7 @@ package ila_case_pkg;
     logic [127:0] beats[$];
     logic [127:0] cpl;
     bit           has_cpl;
+    bit           live;
     logic [1:0]   profile;
     logic [31:0]  tag;
     logic [511:0] fv;
@@ -242,6 +244,15 @@ package ila_case_pkg;
             r.data = 32'(hex(tokens, 2, 8));
             r.resp = 2'(hex(tokens, 3, 1));
           end
+          "live": begin
+            if (tokens.size() != 2) fail("live takes one field");
+            r.kind = REC_RD;
+            r.addr = 12'(hex(tokens, 1, 3));
+            r.live = 1'b1;
+            r.data = '0;
+            r.resp = 2'b00;
+            if (!(r.addr inside {12'h020, 12'h024, 12'h028, 12'h02c, 12'h030})) fail("live reads a counter only");
+          end
           "cmd": begin
             int n = dec(tokens, 1);
             r.kind = REC_CMD;
@@ -350,6 +361,10 @@ package ila_case_pkg;
             r.count = dec(tokens, 1);
             if (r.count < 0) fail("hold needs a count of zero or more");
           end
+          "pair": begin
+            if (tokens.size() != 1) fail("pair takes no field");
+            r.kind = REC_PAIR;
+          end
           "end": begin
             r.kind = REC_END;
             ended = 1;
@@ -399,6 +414,8 @@ package ila_case_pkg;
     int          skew;
     bit          together;
     bit          prompt;
+    bit          live;
+    bit          taken;
   endclass
 
   class pending_lookup;

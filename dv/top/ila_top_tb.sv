@@ -73,6 +73,8 @@ module ila_top_tb;
   logic                     rready = 1'b0;
   logic [AxilDataWidth-1:0] rdata;
   logic [1:0]               rresp;
+  logic [2:0]               awprot = '0;
+  logic [2:0]               arprot = '0;
 
   ila_top dut (
     .clk_i          (clk),
@@ -95,7 +97,7 @@ module ila_top_tb;
     .axil_awvalid_i (awvalid),
     .axil_awready_o (awready),
     .axil_awaddr_i  (awaddr),
-    .axil_awprot_i  (3'b000),
+    .axil_awprot_i  (awprot),
     .axil_wvalid_i  (wvalid),
     .axil_wready_o  (wready),
     .axil_wdata_i   (wdata),
@@ -106,12 +108,17 @@ module ila_top_tb;
     .axil_arvalid_i (arvalid),
     .axil_arready_o (arready),
     .axil_araddr_i  (araddr),
-    .axil_arprot_i  (3'b000),
+    .axil_arprot_i  (arprot),
     .axil_rvalid_o  (rvalid),
     .axil_rready_i  (rready),
     .axil_rdata_o   (rdata),
     .axil_rresp_o   (rresp)
   );
+
+  // the protection inputs are ignored by the block, so they change every cycle. They draw from a seed
+  // of their own to leave the random sequence of the other drivers as it was.
+  int prot_seed = 5;
+  always @(posedge clk) {awprot, arprot} <= 6'($random(prot_seed));
 
   // cycle count and reset window
   int now = 0;
@@ -468,6 +475,26 @@ module ila_top_tb;
   bit  was_in_reset = 1'b1;
   int  last_hdr_move;
   int  last_write_move;
+  int  last_read_move;
+
+  // counters as the ports show them, for reads whose value is the count before the cycle of the read
+  int unsigned tally_lookups = 0;
+  int unsigned tally_hits = 0;
+  int unsigned tally_ok = 0;
+  int unsigned tally_refused = 0;
+  int unsigned tally_moves = 0;
+  int          total_live = 0;
+
+  function automatic int unsigned tally(logic [11:0] address);
+    case (address)
+      12'h020: return tally_lookups;
+      12'h024: return tally_hits;
+      12'h028: return tally_ok;
+      12'h02c: return tally_refused;
+      default: return tally_moves;
+    endcase
+  endfunction
+
   int  last_cpl_move;
   int  occupancy;
 
@@ -762,6 +789,26 @@ module ila_top_tb;
       if (ar_moved) begin
         r_pending = 1'b1;
         r_due = now + 1;
+        last_read_move = now;
+        foreach (reads[k]) begin
+          if (!reads[k].taken) begin
+            reads[k].taken = 1'b1;
+            if (reads[k].live) begin
+              reads[k].data = tally(reads[k].addr);
+              total_live++;
+            end
+            break;
+          end
+        end
+      end
+
+      // counters, after the reads of this cycle have taken their values
+      if (lookup_moved) tally_lookups++;
+      if (result_moved && result_tdata[127]) tally_hits++;
+      if (cpl_moved) begin
+        if (cpl_tdata[7:4] == StatusOk) tally_ok++;
+        else tally_refused++;
+        tally_moves += int'(cpl_tdata[63:48]);
       end
       if (r_moved) r_pending = 1'b0;
 
@@ -912,6 +959,11 @@ module ila_top_tb;
     last_result_move = -1000;
     last_write_slot = -1000;
     occupancy = 0;
+    tally_lookups = 0;
+    tally_hits = 0;
+    tally_ok = 0;
+    tally_refused = 0;
+    tally_moves = 0;
     cpl_hold_end = 0;
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
@@ -934,6 +986,7 @@ module ila_top_tb;
     a.strb = r.strb;
     a.resp = r.resp;
     a.line = r.line;
+    a.live = r.live;
     return a;
   endfunction
 
@@ -1126,6 +1179,24 @@ module ila_top_tb;
           stall_latency_max = 0;
         end
         REC_HOLD: cpl_hold_end = now + r.count;
+        REC_PAIR: begin
+          automatic axi_item read;
+          automatic axi_item write;
+          if (i + 2 >= cases.records.size() || cases.records[i + 1].kind != REC_RD || cases.records[i + 2].kind != REC_CFG)
+            $fatal(1, "%s: pair must be followed by a rd and a cfg record", where(r.line));
+          while (axi_queue.size() != 0 || !registers_idle()) @(negedge clk);
+          read = make_axi(cases.records[i + 1]);
+          write = make_axi(cases.records[i + 2]);
+          read.prompt = 1'b1;
+          read.together = 1'b1;
+          write.prompt = 1'b1;
+          axi_queue.push_back(read);
+          axi_queue.push_back(write);
+          while (axi_queue.size() != 0 || !registers_idle()) @(negedge clk);
+          if (last_read_move != last_write_move)
+            $fatal(1, "%s: read taken in cycle %0d and write in cycle %0d, one cycle wanted", where(r.line),
+                   last_read_move, last_write_move);
+        end
         REC_END: begin
           wait_drained();
           if (measuring) $fatal(1, "%s: measurement %s not closed by a sync", where(r.line), window_name);
@@ -1135,14 +1206,15 @@ module ila_top_tb;
         end
         default: $fatal(1, "%s: unexpected record", where(r.line));
       endcase
-      // the pair after a skew record has been sent already
-      if (r.kind == REC_SKEW) i += 2;
+      // the two records after a skew or a pair record have been sent already
+      if (r.kind == REC_SKEW || r.kind == REC_PAIR) i += 2;
     end
     if (!finished) $fatal(1, "%s: case file ended without an end record", test_name);
     $display("checked %0d results, %0d hits, %0d with a command in flight, %0d between the commits of one command",
              total_results, total_hits, total_open_windows, total_middles);
     $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
              total_completions, total_refused, total_registers, total_held, total_resets);
+    if (total_live != 0) $display("checked %0d counter reads against the transfers before their cycle", total_live);
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();

@@ -13,6 +13,11 @@ lint_off -rule PROCASSINIT -file "*dv/top/ila_top_tb.sv"
 lint_off -rule MULTIDRIVENPROC -file "*dv/top/ila_top_tb.sv" -match "*lookup_inflight*"
 lint_off -rule MULTIDRIVENPROC -file "*dv/top/ila_top_tb.sv" -match "*cpl_expect*"
 
+// The register driver appends reads and removes answered ones, and the scoreboard marks the read
+// taken in a cycle and gives a counter read its value. The scoreboard looks for the oldest read not
+// yet taken, which is the same item whichever process runs first at the edge.
+lint_off -rule MULTIDRIVENPROC -file "*dv/top/ila_top_tb.sv" -match "*'reads'*"
+
 // The case file classes live in their package.
 lint_off -rule DECLFILENAME -file "*dv/top/ila_case_pkg.sv"
 

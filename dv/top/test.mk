@@ -41,6 +41,19 @@ TOP_ARGS_overlap_o3 := +always_ready
 TOP_ARGS_overlap_cplfull := +always_ready
 TOP_ARGS_overlap_reset := +always_ready
 
+# edges of the fields and of the ports, first match across banks and profiles, ignored command
+# fields, the register map, and result-port stalls at the lookup limit under move chains
+PLAN_CASES := edges priority header registers stall_update
+TOP_CASES += $(PLAN_CASES)
+TOP_TESTS += $(addprefix top_,$(PLAN_CASES))
+TESTS += $(addprefix top_,$(PLAN_CASES))
+$(foreach case,$(PLAN_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_top_cases.py))
+TOP_SEED_edges := 31
+TOP_SEED_priority := 32
+TOP_SEED_header := 33
+TOP_SEED_registers := 34
+TOP_SEED_stall_update := 35
+
 # measuring tests run with every ready held high
 TOP_ARGS_stall := +always_ready
 TOP_ARGS_churn_s1 := +always_ready
@@ -56,7 +69,7 @@ $(TOP_SIM): $(TOP_SOURCES)
 .PHONY: $(addprefix test-,$(TOP_TESTS))
 $(addprefix test-,$(TOP_TESTS)): test-top_%: $(TOP_SIM)
 	@mkdir -p $(TOP_DIR)
-	$(PYTHON) $(TOP_GEN) $* -o $(TOP_DIR)/top_$*.case > $(TOP_DIR)/top_$*.rules
+	$(PYTHON) $(or $(TOP_GEN_$*),$(TOP_GEN)) $* -o $(TOP_DIR)/top_$*.case > $(TOP_DIR)/top_$*.rules
 	@$(TOP_SIM) +case=$(TOP_DIR)/top_$*.case +name=top_$* +seed=$(TOP_SEED_$*) $(TOP_ARGS_$*) \
 		+verilator+seed+$(TOP_SEED_$*) +verilator+rand+reset+2 > $(TOP_DIR)/top_$*.log 2>&1; \
 		status=$$?; grep -h '^rules where' $(TOP_DIR)/top_$*.case.counts; grep '^\(measure\|stress\)' $(TOP_DIR)/top_$*.log; \

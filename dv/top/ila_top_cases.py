@@ -1,0 +1,462 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from ila_model import cases, overlap_cases  # noqa: E402
+from ila_model import device as dev  # noqa: E402
+from ila_model import encodings as enc  # noqa: E402
+from ila_model.__main__ import main  # noqa: E402
+from ila_model.casefile import field_vector  # noqa: E402
+from ila_model.cases import Scenario, ctrl_value, encoded, prf, range_register, select_registers  # noqa: E402
+
+SEED_EDGES = 0x5EED0101
+SEED_PRIORITY = 0x5EED0102
+SEED_HEADER = 0x5EED0103
+SEED_REGISTERS = 0x5EED0104
+SEED_STALL_UPDATE = 0x5EED0105
+
+ALL_MODES = (enc.MODE_PREFIX, enc.MODE_SRGE, enc.MODE_DIRPE2, enc.MODE_DIRPE4,
+             enc.MODE_CGFE1, enc.MODE_CGFE2, enc.MODE_CGFE4)
+FULL = (0, 65535)
+
+# single values, two-value ranges and halves at the ends of the field and at its centre
+EDGE_RANGES = [(0, 0), (1, 1), (65534, 65534), (65535, 65535), (32767, 32767), (32768, 32768),
+               (4096, 4096), (0, 1), (65534, 65535), (32767, 32768), (0, 65535), (0, 32767),
+               (32768, 65535), (1, 65534), (255, 256), (0, 2)]
+
+
+def edge_values(low, high, rng):
+    values = {0, 1, 2, 65533, 65534, 65535, 32767, 32768, low - 1, low, high, high + 1,
+              rng.randint(low, high), rng.randrange(65536)}
+    return sorted(v for v in values if 0 <= v <= 65535)
+
+
+# every mode on every field position at the field edges, all three fields enabled
+
+def case_edges(seed=SEED_EDGES):
+    s = Scenario("every mode on every field position at the edges of the field", seed)
+    w = s.writer
+    id_word = 9
+    # key words 4f to 4f + 3 take the four encoded words of field f, whether the mode uses them or not
+    selects = {4 * f + k: encoded(f, k) for f in range(3) for k in range(4)}
+    selects[12] = id_word
+    selects[13] = 50
+    care = 0
+    for f in range(3):
+        for k in range(4):
+            care |= 0xFFFF << (16 * (4 * f + k))
+    care |= 0xFFFF << (16 * 12)
+    care |= 0xFFFF << (16 * 13)
+    rule_id = 0
+
+    for turn in range(len(ALL_MODES)):
+        modes = [ALL_MODES[(turn + f) % len(ALL_MODES)] for f in range(3)]
+        w.comment("modes %s on fields 0 to 2" % ", ".join(enc.MODE_NAMES[m] for m in modes))
+        fields = [(modes[f], (3 + 7 * f + turn) % 32) for f in range(3)]
+        if any(source == id_word for _, source in fields):
+            fields = [(mode, source if source != id_word else 31) for mode, source in fields]
+        if turn == 0:
+            s.setup(0, 0, 3, fields, selects)
+        else:
+            s.expect(w.cfg(prf(0, dev.PRF_RANGE), range_register(fields)), 0, "range write")
+        w.sync()
+
+        # the care bits on every encoded word hold the unused words and the zero select at zero
+        placed = []
+        for position in range(3):
+            for low, high in EDGE_RANGES:
+                rule_id += 1
+                ranges = [FULL, FULL, FULL]
+                ranges[position] = (low, high)
+                number = 8 + 80 * len(placed)
+                outcome = s.insert(0, number, ranges, value=rule_id << (16 * 12), care=care)
+                s.expect(outcome.status, dev.ST_OK, "edge insert")
+                placed.append((number, rule_id, position, low, high))
+        w.sync()
+
+        for number, ident, position, low, high in placed:
+            mode, source = fields[position]
+            for value in edge_values(low, high, s.rng):
+                words = {id_word: ident}
+                for other, (_, other_source) in enumerate(fields):
+                    if other != position:
+                        words[other_source] = s.rng.randrange(65536)
+                words[source] = value
+                tracker = s.lookup(0, words)
+                if tracker.steps[-1][1] >> 127 != (low <= value <= high):
+                    raise AssertionError("model lookup of %d in [%d, %d], mode %d" % (value, low, high, mode))
+        w.sync()
+        for number, _, _, _, _ in placed:
+            s.delete(0, number)
+        w.sync()
+    for address in (dev.REG_LOOKUPS, dev.REG_HITS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_STATUS):
+        w.rd(address)
+    return s
+
+
+# first match across banks, inside one rule and between profiles
+
+def overlapping_point(mode, rng):
+    """A range of the mode and a value in it that matches two of its strings, not the first."""
+    for _ in range(20000):
+        low, high = sorted((rng.randrange(65536), rng.randrange(65536)))
+        strings = enc.mode_strings(mode, low, high)
+        patterns = [enc.pattern(string, enc.MODE_CHUNK[mode]) for string in strings]
+        for value in (rng.randint(low, high) for _ in range(6)):
+            code = enc.key_code(mode, value)
+            hits = [i for i, (bits, care) in enumerate(patterns) if (code ^ bits) & care == 0]
+            if len(hits) > 1 and hits[0] != 0:
+                return (low, high), value, hits
+    raise AssertionError("no range of mode %d with overlapping strings" % mode)
+
+
+def case_priority(seed=SEED_PRIORITY):
+    s = Scenario("first match across banks, inside one rule and between profiles", seed)
+    w = s.writer
+    id_word = 2
+    selects = {0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(1, 0), 3: id_word}
+    exact = 0xFFFF << 48
+    s.setup(0, 0, 3, [(enc.MODE_CGFE2, 0), (enc.MODE_PREFIX, 1), None], selects)
+    s.setup(1, 4, 7, [(enc.MODE_SRGE, 0), (enc.MODE_PREFIX, 1), None],
+            {0: encoded(0, 0), 2: encoded(1, 0), 3: id_word})
+    w.sync()
+
+    def add(profile, number, group, ranges, action=None):
+        outcome = s.insert(profile, number, ranges, action=action, value=group << 48, care=exact)
+        s.expect(outcome.status, dev.ST_OK, "insert of rule %d" % number)
+        return outcome
+
+    def probe(profile, group, first, second, tag=None):
+        words = {0: first, 1: second, id_word: group}
+        if tag is None:
+            return s.lookup(profile, words)
+        return w.lkp(profile, tag, field_vector(words))
+
+    w.comment("group 1: a narrow rule in bank 0 ahead of a wide one in bank 1")
+    add(0, 1000, 1, [(100, 200), FULL])
+    add(0, 1030, 1, [FULL, FULL])
+    w.comment("group 2: two rules with the same ranges, adjacent numbers")
+    add(0, 3000, 2, [(5000, 6000), (7, 9)])
+    add(0, 3001, 2, [(5000, 6000), (7, 9)])
+    w.comment("group 3: the same rule at the first and the last entry of the region")
+    add(0, 0, 3, [(0, 0), (65535, 65535)], action=0x8000000000000000)
+    add(0, 4095, 3, [(0, 0), (65535, 65535)], action=0x0000000000000001)
+    w.comment("group 4: the same ranges in both profiles, each profile finds its own rule only")
+    add(0, 50, 4, [(300, 400), (10, 20)])
+    add(1, 4100, 4, [(300, 400), (10, 20)])
+    add(1, 8191, 4, [FULL, FULL], action=0xFFFFFFFFFFFFFFFF)
+    w.comment("group 5: a rule that straddles banks 1 and 2")
+    add(0, 2048, 5, [(1, 65534), (1, 30)])
+    rule = w.device.rules[2048]
+    w.comment("rule 2048 holds entries %d to %d" % (rule.base, rule.end))
+    if not rule.base < 2048 <= rule.end:
+        raise AssertionError("rule 2048 does not straddle the bank boundary")
+    w.comment("group 6 and 7: values that match two strings of one rule in CGFE chunk 2 and SRGE")
+    overlaps = {}
+    for profile, number, group, mode in ((0, 2500, 6, enc.MODE_CGFE2), (1, 6000, 7, enc.MODE_SRGE)):
+        bounds, value, hits = overlapping_point(mode, s.rng)
+        w.comment("rule %d: [%d, %d], value %d matches strings %s" % (number, bounds[0], bounds[1], value, hits))
+        add(profile, number, group, [bounds, (3, 3)])
+        overlaps[group] = (profile, bounds, value)
+    w.sync()
+
+    def sweep():
+        for first in (99, 100, 150, 200, 201, 0, 65535):
+            probe(0, 1, first, s.rng.randrange(65536))
+        for first, second in ((5000, 7), (6000, 9), (5500, 8), (4999, 8), (6001, 8), (5500, 10)):
+            probe(0, 2, first, second)
+        for first, second in ((0, 65535), (1, 65535), (0, 65534)):
+            probe(0, 3, first, second)
+            probe(1, 3, first, second)
+        for first, second in ((300, 10), (400, 20), (350, 15), (299, 15), (350, 21), (0, 0), (65535, 65535)):
+            probe(0, 4, first, second)
+            probe(1, 4, first, second)
+        for _ in range(24):
+            probe(0, 5, s.rng.randint(1, 65534), s.rng.randint(1, 30))
+        for first, second in ((0, 15), (65535, 15), (1, 1), (65534, 30), (1, 31)):
+            probe(0, 5, first, second)
+        for group, (profile, bounds, value) in overlaps.items():
+            probe(profile, group, value, 3)
+            probe(profile, group, bounds[0], 3)
+            probe(profile, group, bounds[1], 3)
+            probe(profile, group, value, 4)
+        for tag in (0x00000000, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF):
+            probe(1, 4, s.rng.randrange(65536), s.rng.randrange(65536), tag)
+            probe(0, 3, 0, 65535, tag)
+        w.sync()
+
+    sweep()
+    w.comment("the rule behind takes over after each delete")
+    for number in (1000, 3000, 0, 50):
+        s.delete(0, number)
+    s.delete(1, 4100)
+    w.sync()
+    sweep()
+    w.comment("entry writes under lookups that hit both sides of the bank boundary")
+    keys = [w.key(0, field_vector({0: s.rng.randint(1, 65534), 1: s.rng.randint(1, 30), id_word: 5}))
+            for _ in range(6)]
+    keys.append(w.key(0, field_vector({0: 150, 1: 0, id_word: 1})))
+    w.stream(3000)
+    s.delete(0, 2048)
+    add(0, 2049, 5, [(1, 65534), (1, 30)])
+    add(0, 2047, 5, [(2, 65533), (2, 29)])
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+# reserved and ignored fields of command headers, every unknown opcode
+
+def case_header(seed=SEED_HEADER):
+    s = Scenario("reserved and ignored command fields, every unknown opcode", seed)
+    w = s.writer
+    fields = [(enc.MODE_DIRPE4, 0), None, (enc.MODE_PREFIX, 1)]
+    selects = {0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(0, 2), 3: encoded(0, 3), 4: encoded(2, 0)}
+    s.setup(3, 7, 7, fields, selects)
+    w.sync()
+    reserved = (3 << 6) | (0x7FF << 21)
+
+    def check(outcome, status):
+        if outcome.status != status:
+            raise AssertionError("command %d gives %s, the case needs %s" % (
+                w.version, dev.STATUS_NAMES[outcome.status], dev.STATUS_NAMES[status]))
+
+    w.comment("insert with the reserved header bits set and a reversed range on the disabled field")
+    beats = dev.insert_beats(3, 7200, [(10, 20), (9, 1), (30, 40)], 0x0123456789ABCDEF)
+    beats[0] |= reserved
+    beats[1] |= ((1 << 64) - 1) << 64
+    check(w.cmd(beats), dev.ST_OK)
+    w.comment("delete with reserved bits and reversed ranges in its header")
+    beats = dev.delete_beats(3, 7200)
+    beats[0] |= reserved | (0xFFFF0001 << 32) | (0x0003FFFE << 64) | (0x0000FFFF << 96)
+    check(w.cmd(beats), dev.ST_OK)
+    check(w.cmd(dev.insert_beats(3, 7201, [(10, 20), (0, 0), (30, 40)], 7)), dev.ST_OK)
+    w.comment("every unknown opcode, as a single beat and as seven beats")
+    for opcode in list(range(3, 16)) + [0]:
+        check(w.cmd([dev.header_beat(opcode, 3, 7201) | reserved]), dev.ST_FORMAT)
+        check(w.cmd([dev.header_beat(opcode, opcode & 3, 8191 - opcode)] + [0] * 6), dev.ST_FORMAT)
+    w.comment("profile and rule number returned as received on refusals")
+    check(w.cmd(dev.delete_beats(2, 8191)), dev.ST_PROFILE)
+    check(w.cmd(dev.delete_beats(3, 0)), dev.ST_RULE)
+    check(w.cmd(dev.delete_beats(3, 8191)), dev.ST_NOT_FOUND)
+    check(w.cmd(dev.insert_beats(3, 7168, [(0, 65535), (5, 4), (65535, 65535)], 1)), dev.ST_OK)
+    check(w.cmd(dev.insert_beats(3, 7168, [(0, 65535), (5, 4), (65535, 65535)], 1)), dev.ST_EXISTS)
+    check(w.cmd(dev.insert_beats(3, 8191, [(0, 65535), (0, 0), (65536 - 2, 65535 - 2)], 1)), dev.ST_RANGE)
+    w.sync()
+    for tag, words in ((1, {0: 15, 1: 35}), (2, {0: 15, 1: 41}), (3, {0: 0, 1: 65535}), (4, {0: 9, 1: 30})):
+        w.lkp(3, tag, field_vector(words))
+    w.sync()
+    for address in (dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_STATUS):
+        w.rd(address)
+    return s
+
+
+def pair(w, read_address, write_address, data, strobe=0xF):
+    """Read and write offered together and taken in one cycle, the read answered first."""
+    w._before_register()
+    w.lines.append("pair")
+    w.rd(read_address)
+    return w.cfg(write_address, data, strobe)
+
+
+# the register map swept, and the in-progress bits of STATUS seen at the top
+
+def case_registers(seed=SEED_REGISTERS):
+    s = Scenario("every register offset read and written, STATUS with commands held", seed)
+    w = s.writer
+    profile_offsets = (dev.PRF_CTRL, dev.PRF_BUDGET, dev.PRF_RANGE) + dev.PRF_KEY_SEL
+
+    w.comment("every offset of the map read at reset")
+    for address in range(0x000, 0x200, 4):
+        w.rd(address)
+    for address in (0x200, 0x400, 0x7FC, 0x800, 0xFFC):
+        w.rd(address)
+    w.cfg(dev.REG_ERROR, 0xFFFFFFFF)
+
+    w.comment("writes to every read-only and unmapped offset below the profiles are refused")
+    for address in range(0x000, 0x100, 4):
+        if address != dev.REG_ERROR:
+            w.cfg(address, 0xFFFFFFFF)
+    for profile in range(4):
+        w.cfg(prf(profile, 0x0C), 0xFFFFFFFF)
+    for address in (0x180, 0x1FC, 0x200, 0xFFC):
+        w.cfg(address, 0xFFFFFFFF)
+    for address in (dev.REG_ID, dev.REG_CONFIG, dev.REG_WORST0, dev.REG_WORST1, dev.REG_ERROR):
+        w.rd(address)
+
+    w.comment("error bits are cleared through byte 0 only, each on its own")
+    w.cfg(dev.REG_ERROR, 0x3, 0x2)
+    w.rd(dev.REG_ERROR)
+    w.cfg(dev.REG_ERROR, 0x1)
+    w.rd(dev.REG_ERROR)
+    w.cfg(prf(0, dev.PRF_CTRL), ctrl_value(3, 2))
+    w.rd(dev.REG_ERROR)
+    w.cfg(dev.REG_ERROR, 0x2)
+    w.rd(dev.REG_ERROR)
+    w.cfg(dev.REG_ERROR, 0x1)
+    w.rd(dev.REG_ERROR)
+
+    w.comment("every read-write register of every disabled profile, random data and strobes")
+    for profile in range(4):
+        for offset in profile_offsets:
+            address = prf(profile, offset)
+            data = s.rng.randrange(1 << 32)
+            if offset == dev.PRF_CTRL:
+                data &= ~1
+            w.cfg(address | s.rng.randrange(4), data, s.rng.randrange(16))
+            w.rd(address)
+            w.cfg(address, data ^ 0xFFFFFFFF)
+            w.rd(address | s.rng.randrange(4))
+    for profile in range(4):
+        for offset in profile_offsets:
+            w.cfg(prf(profile, offset), dev.PROFILE_RESETS[offset])
+    w.rd(dev.REG_ERROR)
+    w.cfg(dev.REG_ERROR, 0x3)
+    w.sync()
+
+    w.comment("a read and a write taken in one cycle")
+    pair(w, prf(1, dev.PRF_BUDGET), prf(1, dev.PRF_BUDGET), 0x1234)
+    w.rd(prf(1, dev.PRF_BUDGET))
+    pair(w, dev.REG_STATUS, dev.REG_STATUS, 0xFFFFFFFF)
+    pair(w, dev.REG_ERROR, dev.REG_ERROR, 0x3)
+    w.rd(dev.REG_ERROR)
+    w.rd(0x018)
+    w.cfg(prf(2, dev.PRF_CTRL), ctrl_value(5, 4))
+    pair(w, dev.REG_ERROR, dev.REG_ERROR, 0x3)
+    w.rd(dev.REG_ERROR)
+    w.comment("an unmapped read in the cycle of the clear of ADDRESS leaves the bit set")
+    pair(w, 0x018, dev.REG_ERROR, 0x2)
+    w.device.error |= dev.ERROR_ADDRESS
+    w.rd(dev.REG_ERROR)
+    w.cfg(dev.REG_ERROR, 0x3)
+    w.cfg(prf(1, dev.PRF_BUDGET), dev.BUDGET_RESET)
+    w.sync()
+
+    w.comment("profiles 0 and 2 enabled, one rule each")
+    fields = [(enc.MODE_CGFE4, 0), None, None]
+    selects = {0: encoded(0, 0), 1: encoded(0, 1), 2: encoded(0, 2), 3: encoded(0, 3)}
+    s.setup(0, 0, 1, fields, selects)
+    s.setup(2, 4, 4, fields, selects)
+    w.sync()
+    s.insert(0, 700, [(1000, 2000)])
+    s.insert(2, 4200, [(1, 65534)])
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED):
+        w.rd(address)
+    s.delete(2, 4200)
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED):
+        w.rd(address)
+    w.sync()
+
+    # the commands and the accesses behind them share one window, so the writer is told not to
+    # separate them and the register expectations are written here from the model
+    w.comment("completions held: STATUS shows the commands in progress, and a profile write is refused")
+    ok_before = w.device.cmd_ok
+    refused_before = w.device.cmd_refused
+    w.hold(1500)
+    w.mixed = True
+    s.expect(s.insert(0, 800, [(3000, 4000)]).status, dev.ST_OK, "held insert")
+    s.delete(2, 4300)
+    w.idle(300)
+    # the held insert is committed, so its entries count as occupied before its completion leaves
+    status = w.device.read(dev.REG_STATUS)[0]
+    w.lines.append("rd %03x %08x %x" % (dev.REG_STATUS, status | 0x5, dev.RESP_OKAY))
+    w.lines.append("rd %03x %08x %x" % (dev.REG_CMD_OK, ok_before, dev.RESP_OKAY))
+    w.lines.append("rd %03x %08x %x" % (dev.REG_CMD_REFUSED, refused_before, dev.RESP_OKAY))
+    response = w.device.write(prf(2, dev.PRF_BUDGET), 55, 0xF, (0, 2))
+    s.expect(response, dev.RESP_SLVERR, "budget write with a command in progress")
+    w.lines.append("cfg %03x %08x %x %x" % (prf(2, dev.PRF_BUDGET), 55, 0xF, response))
+    w.lines.append("rd %03x %08x %x" % (dev.REG_ERROR, w.device.error, dev.RESP_OKAY))
+    w.mixed = False
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_CMD_REFUSED, prf(2, dev.PRF_BUDGET), dev.REG_ERROR):
+        w.rd(address)
+    w.cfg(dev.REG_ERROR, 0x3)
+    w.sync()
+    w.comment("once the commands are done the same write is taken")
+    s.expect(w.cfg(prf(2, dev.PRF_BUDGET), 55), dev.RESP_OKAY, "budget write")
+    for address in (prf(2, dev.PRF_BUDGET), dev.REG_STATUS, dev.REG_ERROR, dev.REG_LOOKUPS, dev.REG_HITS,
+                    dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+
+    # a live read takes its expected value from the testbench's own count of the transfers seen
+    # before the cycle in which the read is taken, so the model writes no value for it
+    w.comment("counters read while lookups, results and completions flow")
+    counters = (dev.REG_LOOKUPS, dev.REG_HITS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES)
+    for value in (1500, 1450, 1999, 3000):
+        w.key(0, field_vector({0: value}))
+    w.mixed = True
+    w.stream(3000)
+    for turn in range(8):
+        s.insert(0, 690 + turn, [(1400 + 10 * turn, 1600)])
+        s.delete(0, 690 + turn if turn % 2 else 5000)
+        w.idle(30 + 7 * turn)
+        for address in counters:
+            w.lines.append("live %03x" % address)
+    w.mixed = False
+    w.sync()
+    for address in counters:
+        w.lines.append("live %03x" % address)
+    return s
+
+
+# result port stalled with the lookup limit reached while move chains write and commit
+
+def case_stall_update(seed=SEED_STALL_UPDATE):
+    s = Scenario("result-port stalls with 15 lookups outstanding while move chains run", seed)
+    w = s.writer
+    id_word = 2
+    s.setup(0, 0, 0, [(enc.MODE_PREFIX, 0), (enc.MODE_PREFIX, 1), None],
+            {0: encoded(0, 0), 1: encoded(1, 0), 2: id_word})
+    w.sync()
+    exact = 0xFFFF << 32
+    w.comment("blocks packed into bank 0, so that an insert moves its neighbours")
+    numbers = list(range(100, 1000, 8))
+    s.rng.shuffle(numbers)
+    for number in numbers:
+        s.insert(0, number, [(0, 32767), (1, 30)], value=number << 32, care=exact)
+    w.sync()
+    w.comment("%d entries occupied" % w.device.occupied)
+    w.rd(dev.REG_STATUS)
+
+    middle = sorted(numbers)[len(numbers) // 2]
+    neighbours = [n for n in sorted(numbers) if abs(n - middle) <= 40]
+    for number in neighbours:
+        w.key(0, field_vector({0: 1000, 1: 17, id_word: number}))
+    w.key(0, field_vector({0: 40000, 1: 17, id_word: middle}))
+    for turn in range(3):
+        w.key(0, field_vector({0: 50000, 1: 200, id_word: middle + 1 + turn}))
+
+    w.sync()
+    for turn, stall in enumerate((20, 150, 2500)):
+        w.comment("stall of %d cycles with inserts and deletes in flight" % stall)
+        w.stall(stall)
+        w.stream(8000 + stall)
+        new = middle + 1 + turn
+        outcome = s.insert(0, new, [(0, 65535), (1, 255)], value=new << 32, care=exact)
+        s.expect(outcome.status, dev.ST_OK, "chain insert")
+        w.comment("insert of rule %d moved %d blocks with %d entry moves" % (new, len(outcome.moved), outcome.moves))
+        s.delete(0, neighbours[turn])
+        w.sync()
+    w.rd(dev.REG_MOVES)
+    w.rd(dev.REG_STATUS)
+    return s
+
+
+CASES = {
+    "edges": case_edges,
+    "priority": case_priority,
+    "header": case_header,
+    "registers": case_registers,
+    "stall_update": case_stall_update,
+}
+
+cases.CASES.update(overlap_cases.CASES)
+cases.CASES.update(CASES)
+
+if __name__ == "__main__":
+    sys.exit(main())
