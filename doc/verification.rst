@@ -455,7 +455,8 @@ Interface specification
        stress thresholds of `Top-level churn stress`_
    * - Registers, access rules
      - ``reg_block``, ``profile``, ``registers``
-     - Write and read handshakes, responses in the next cycle, strobes,
+     - Write and read handshakes, read responses and the responses of
+       writes outside the profile registers in the next cycle, strobes,
        ignored address bits, unmapped and read-only accesses, a read and a
        write of one register taken in one cycle
    * - Register map
@@ -468,10 +469,15 @@ Interface specification
      - ``reg_block``, ``regs_pair``, ``profile``, ``write_offset``,
        ``disabled_region``, ``registers``
      - Every refusal cause, the delay after the last commit change, a write
-       against a header of the same profile
-   * - Churn workload
+       against a header of the same profile. A write can change the results
+       of its profile only once the profile has no rule, so at the top the
+       settings used by a lookup show only against a rule just deleted,
+       which ``write_offset`` places at every offset from the last delete.
+       ``key_builder`` changes settings under lookups in flight.
+   * - Performance targets and the churn workload
      - ``churn_s1`` to ``churn_s3``
-     - The workload built as specified, on three seeds
+     - The workload built as specified, on three seeds, with the lookup rate,
+       latency and command rate measured against the targets
 
 Unchecked requirements
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -489,9 +495,6 @@ These requirements have no check, or are checked only in part:
 * At the top, ``lookup_tready_o`` is not checked to be low exactly when a
   write is waiting, because the testbench cannot see the waiting write.
   ``search_arbiter`` checks the rule exactly.
-* Settings changed while lookups of the profile are in flight are checked by
-  ``key_builder`` only. At the top a profile write is separated from the
-  lookups around it.
 * The proof of CGFE at chunk 1 at 8-bit fields is unfinished. That mode is
   proven at 4 bits and simulated on every 8-bit range.
 * The ordering proofs are bounded at depths 25 and 32.

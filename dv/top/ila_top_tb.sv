@@ -471,6 +471,7 @@ module ila_top_tb;
   bit  b_pending;
   bit  r_pending;
   int  r_due;
+  int  b_due = -1;
   int  quiet;
   bit  was_in_reset = 1'b1;
   int  last_hdr_move;
@@ -778,9 +779,13 @@ module ila_top_tb;
       if ((awvalid && wvalid && b_pending) || (arvalid && r_pending)) total_held++;
       if (aw_moved && b_pending) $fatal(1, "%s: write taken while the previous write's response waits", where(0));
       if (ar_moved && r_pending) $fatal(1, "%s: read taken while the previous read's response waits", where(0));
+      // a profile write waits for older commit changes, every other write is answered at once
+      if (b_pending && now == b_due && !bvalid)
+        $fatal(1, "%s: write response not offered in the cycle after the write", where(0));
       if (aw_moved) begin
         b_pending = 1'b1;
         last_write_move = now;
+        b_due = awaddr inside {[12'h100 : 12'h17f]} ? -1 : now + 1;
       end
       if (b_moved) b_pending = 1'b0;
       if (arvalid && !r_pending && !ar_moved) $fatal(1, "%s: read offered with no response waiting but not taken", where(0));
