@@ -18,7 +18,7 @@ gls:
 		$(GLS_MODELS) $(GLS_NETLIST) $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v \
 		$(GLS_TB) > $(GLS_DIR)/compile.log 2>&1 || { tail -n 20 $(GLS_DIR)/compile.log; exit 1; }
 	@start=$$(date +%s); vvp -n $(GLS_DIR)/ila_gls_tb.vvp +case=$(GLS_DIR)/gls.case > $(GLS_DIR)/gls.log 2>&1; \
-	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; tail -n 3 $(GLS_DIR)/gls.log; \
+	status=$$?; echo "run time $$(( $$(date +%s) - start )) s"; grep -v '^- \|finish called' $(GLS_DIR)/gls.log | tail -n 6; \
 	[ $$status -eq 0 ] && grep -qx 'PASS gls' $(GLS_DIR)/gls.log
 
 # the same testbench and case on the RTL in Verilator
@@ -29,5 +29,5 @@ gls-rtl:
 		--top-module ila_gls_tb --Mdir $(GLS_DIR)/rtl_obj -o ila_gls_tb > $(GLS_DIR)/rtl_build.log 2>&1 || \
 		{ tail -n 20 $(GLS_DIR)/rtl_build.log; exit 1; }
 	@$(GLS_DIR)/rtl_obj/ila_gls_tb +case=$(GLS_DIR)/gls.case +verilator+rand+reset+2 \
-		> $(GLS_DIR)/gls_rtl.log 2>&1; status=$$?; tail -n 3 $(GLS_DIR)/gls_rtl.log; \
+		> $(GLS_DIR)/gls_rtl.log 2>&1; status=$$?; grep -v '^- ' $(GLS_DIR)/gls_rtl.log | tail -n 6; \
 	[ $$status -eq 0 ] && grep -qx 'PASS gls' $(GLS_DIR)/gls_rtl.log

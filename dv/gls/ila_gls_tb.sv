@@ -4,12 +4,18 @@ module ila_gls_tb;
 
   localparam integer ClockPs = 2222;
   localparam integer LookupLatency = 14;
+  localparam integer OutstandingLimit = LookupLatency + 1;
+  localparam integer WriteSpacing = 16;
+  localparam integer CommandLimit = 4;
   localparam integer ResetCycles = 4;
-  localparam integer WaitLimit = 20000;
-  localparam integer CycleLimit = 400000;
-  localparam integer MaxLookups = 4096;
-  localparam integer MaxCommands = 512;
+  localparam integer WaitLimit = 2000;
+  localparam integer QuietLimit = 2000;
+  localparam integer CycleLimitDefault = 20000;
+  localparam integer MaxLookups = 2048;
+  localparam integer MaxSteps = 16384;
+  localparam integer MaxCommands = 256;
   localparam integer MaxBeats = 8;
+  localparam integer MaxBeatsTotal = MaxCommands * MaxBeats;
 
   // clock
   reg clk = 1'b0;
@@ -92,16 +98,10 @@ module ila_gls_tb;
       .axil_rresp_o   (rresp)
   );
 
-  // scoreboard
   integer errors = 0;
-  reg [127:0] result_expected[MaxLookups];
-  integer accept_cycle[MaxLookups];
-  integer lookups_issued = 0;
-  integer lookups_checked = 0;
-  reg [127:0] cpl_expected[MaxCommands];
-  integer cpls_expected = 0;
-  integer cpls_checked = 0;
   integer case_line = 0;
+  integer cycle_limit = CycleLimitDefault;
+  reg verbose = 1'b0;
 
   task automatic fail(input [8*200:1] message);
     begin
@@ -114,118 +114,381 @@ module ila_gls_tb;
     end
   endtask
 
-  // control outputs, low in reset and known after it
-  reg checking = 1'b0;
-  reg in_reset = 1'b0;
-  wire [8:0] control = {
+  // lookups in case order, each with its expected results as a step function of the version
+  reg     [  1:0] lookup_profile_q[MaxLookups];
+  reg     [ 31:0] lookup_tag_q    [MaxLookups];
+  reg     [511:0] lookup_fields_q [MaxLookups];
+  integer         lookup_stall_q  [MaxLookups];
+  integer         lookup_line_q   [MaxLookups];
+  integer         step_first      [MaxLookups];
+  integer         step_count      [MaxLookups];
+  integer         accept_cycle    [MaxLookups];
+  integer         version_low     [MaxLookups];
+  integer         version_high    [MaxLookups];
+  integer         step_version    [  MaxSteps];
+  reg     [127:0] step_result     [  MaxSteps];
+  integer         steps_stored = 0;
+  integer         lookups_queued = 0;
+  integer         lookups_accepted = 0;
+  integer         lookups_done = 0;
+
+  // commands in case order
+  reg     [127:0] beat_q          [MaxBeatsTotal];
+  integer         beat_first      [MaxCommands];
+  integer         beat_count      [MaxCommands];
+  integer         hold_q          [MaxCommands];
+  reg     [127:0] cpl_expected    [MaxCommands];
+  integer         cpl_line        [MaxCommands];
+  integer         beats_stored = 0;
+  integer         cmds_queued = 0;
+  integer         cmds_sent = 0;
+  integer         cmd_beat = 0;
+  integer         cpls_done = 0;
+
+  // versions: a command or a reset in case order each make one
+  integer         versions = 0;
+  integer         hdr_count = 0;
+  integer         cpl_offered = 0;
+  reg             cpl_counted = 1'b0;
+  reg             in_packet = 1'b0;
+  integer         cmds_in_progress = 0;
+  integer         last_rank = 0;
+
+  // port state
+  reg             checking = 1'b0;
+  reg             in_reset = 1'b0;
+  integer         lookup_shown = -1;
+  integer         cmd_shown = -1;
+  integer         result_stall_end = 0;
+  integer         cpl_hold_end = 0;
+  integer         last_result_move = -1000;
+  integer         last_write_slot = -1000;
+  reg             result_waiting = 1'b0;
+  reg     [127:0] result_held = 128'd0;
+  reg             cpl_waiting = 1'b0;
+  reg     [127:0] cpl_held = 128'd0;
+  integer         quiet = 0;
+
+  // run totals
+  integer         results_checked = 0;
+  integer         results_late = 0;
+  integer         latency_longest = 0;
+  integer         results_open = 0;
+  integer         results_either = 0;
+  integer         results_changed = 0;
+  integer         results_between = 0;
+  integer         limit_cycles = 0;
+  integer         write_cycles = 0;
+  integer         stall_records = 0;
+  integer         hold_records = 0;
+  integer         resets = 0;
+  integer         dropped_lookups = 0;
+  integer         dropped_commands = 0;
+  integer         shared_lookups = 0;
+  integer         registers_checked = 0;
+
+  wire    [  8:0] control = {
     lookup_tready, cmd_tready, awready, wready, arready, result_tvalid, cpl_tvalid, bvalid, rvalid
   };
-  always @(negedge clk) begin
-    #2;
-    if (checking && in_reset && control !== 9'd0) begin
-      fail("a ready or valid output is not low in reset");
-      $display("  ready and valid outputs %b", control);
-    end
-    if (checking && !in_reset && ^control === 1'bx) begin
-      fail("a ready or valid output is unknown");
-      $display("  ready and valid outputs %b", control);
-    end
-  end
 
-  // results, checked in order with the lookup latency
-  always @(negedge clk) begin
-    #2;
-    if (checking && !in_reset && result_tvalid === 1'b1) begin
-      if (lookups_checked >= lookups_issued) begin
-        fail("result without an outstanding lookup");
+  // step function of one lookup
+  function automatic integer first_above(input integer lookup, input integer version);
+    integer index;
+    begin
+      index = 0;
+      while (index < step_count[lookup] && step_version[step_first[lookup]+index] <= version)
+        index = index + 1;
+      first_above = index;
+    end
+  endfunction
+
+  function automatic [127:0] result_at(input integer lookup, input integer version);
+    integer index;
+    begin
+      index = first_above(lookup, version);
+      result_at = step_result[step_first[lookup]+(index == 0 ? 0 : index - 1)];
+    end
+  endfunction
+
+  function automatic middle_step(input integer lookup, input integer index);
+    begin
+      middle_step = index + 1 < step_count[lookup] &&
+          step_version[step_first[lookup]+index+1] == step_version[step_first[lookup]+index];
+    end
+  endfunction
+
+  // Rank 2v is the result of version v. Rank 2v-1 holds the results seen while the moves of
+  // command v are partly committed, or the result of v-1 if it has none.
+  function automatic rank_allows(input integer lookup, input integer rank, input [127:0] seen);
+    integer version;
+    integer index;
+    reg     any;
+    begin
+      rank_allows = 1'b0;
+      if (rank % 2 == 0) begin
+        rank_allows = result_at(lookup, rank / 2) === seen;
       end else begin
-        if (result_tdata !== result_expected[lookups_checked]) begin
-          fail("result differs from the model");
-          $display("  lookup %0d expected %032h observed %032h", lookups_checked,
-                   result_expected[lookups_checked], result_tdata);
+        version = (rank + 1) / 2;
+        any = 1'b0;
+        index = first_above(lookup, version - 1);
+        while (index < step_count[lookup] && step_version[step_first[lookup]+index] == version &&
+               middle_step(lookup, index)) begin
+          any = 1'b1;
+          if (step_result[step_first[lookup]+index] === seen) rank_allows = 1'b1;
+          index = index + 1;
         end
-        if (cycle + 1 - accept_cycle[lookups_checked] != LookupLatency) begin
-          fail("lookup latency differs from the specification");
-          $display("  lookup %0d took %0d cycles", lookups_checked,
-                   cycle + 1 - accept_cycle[lookups_checked]);
-        end
-        lookups_checked = lookups_checked + 1;
+        if (!any) rank_allows = result_at(lookup, version - 1) === seen;
       end
     end
-  end
+  endfunction
 
-  // completions, in command order
-  always @(negedge clk) begin
-    #2;
-    if (checking && !in_reset && cpl_tvalid === 1'b1) begin
-      if (cpls_checked >= cpls_expected) begin
-        fail("completion without an outstanding command");
+  // take the lowest rank of the lookup's versions that gives the result, never below the last one
+  task automatic check_result(input integer lookup, input [127:0] seen);
+    integer rank;
+    integer chosen;
+    integer index;
+    begin
+      chosen = -1;
+      rank   = 2 * version_low[lookup] > last_rank ? 2 * version_low[lookup] : last_rank;
+      while (rank <= 2 * version_high[lookup] && chosen < 0) begin
+        if (rank_allows(lookup, rank, seen)) chosen = rank;
+        rank = rank + 1;
+      end
+      if (chosen < 0) begin
+        fail("result differs from every result the model allows");
+        $display("  lookup on case line %0d, tag %08h, accepted in cycle %0d at versions %0d to %0d,",
+                 lookup_line_q[lookup], lookup_tag_q[lookup], accept_cycle[lookup],
+                 version_low[lookup], version_high[lookup]);
+        $display("  rank not below %0d, observed %032h, allowed steps:", last_rank, seen);
+        for (index = 0; index < step_count[lookup]; index = index + 1)
+          $display("    version %0d %032h", step_version[step_first[lookup]+index],
+                   step_result[step_first[lookup]+index]);
       end else begin
-        if (cpl_tdata !== cpl_expected[cpls_checked] || cpl_tlast !== 1'b1) begin
-          fail("completion differs from the model");
-          $display("  command %0d expected %032h observed %032h last %b", cpls_checked,
-                   cpl_expected[cpls_checked], cpl_tdata, cpl_tlast);
-        end
-        cpls_checked = cpls_checked + 1;
+        last_rank = chosen;
+        if (version_low[lookup] != version_high[lookup]) results_open = results_open + 1;
+        if (result_at(lookup, version_low[lookup]) !== result_at(lookup, version_high[lookup]))
+          results_either = results_either + 1;
+        if (result_at(lookup, version_low[lookup]) !== seen) results_changed = results_changed + 1;
+        if (chosen % 2 != 0 && result_at(lookup, (chosen + 1) / 2) !== seen &&
+            result_at(lookup, (chosen - 1) / 2) !== seen)
+          results_between = results_between + 1;
       end
     end
+  endtask
+
+  // Drivers change inputs just after a falling edge and the monitor reads the ports a little
+  // later, so every transfer is known before the rising edge that makes it.
+  always @(negedge clk) begin
+    #1;
+    drive_traffic;
+    #1;
+    if (checking) monitor_ports;
   end
 
-  // cycle watchdog
-  always @(posedge clk) begin
-    if (cycle >= CycleLimit) begin
-      $display("FAIL gls (cycle watchdog at %0d cycles)", CycleLimit);
-      $finish;
-    end
-  end
-
-  // Drivers change inputs just after a falling edge and read a ready a little later, so a
-  // transfer is known before the rising edge that makes it.
-  task automatic wait_ready(input integer which, output integer accepted);
-    integer waited;
+  task automatic drive_traffic;
+    integer next_edge;
+    integer beat;
     begin
-      waited = 0;
-      #1;
-      while ((which == 0 && lookup_tready !== 1'b1) || (which == 1 && cmd_tready !== 1'b1)) begin
-        waited = waited + 1;
-        if (waited > WaitLimit) begin
-          fail("ready never came");
-          $finish;
+      next_edge = cycle + 1;
+      if (in_reset) begin
+        lookup_tvalid = 1'b0;
+        cmd_tvalid    = 1'b0;
+        cmd_tlast     = 1'b0;
+        result_tready = 1'b1;
+        cpl_tready    = 1'b1;
+      end else begin
+        // lookups
+        if (lookups_accepted < lookups_queued) begin
+          if (lookup_shown != lookups_accepted) begin
+            lookup_shown = lookups_accepted;
+            if (lookup_stall_q[lookups_accepted] > 0)
+              result_stall_end = next_edge + lookup_stall_q[lookups_accepted];
+          end
+          lookup_tvalid = 1'b1;
+          lookup_tdata  = lookup_fields_q[lookups_accepted];
+          lookup_tuser  = {lookup_profile_q[lookups_accepted], lookup_tag_q[lookups_accepted]};
+        end else begin
+          lookup_tvalid = 1'b0;
         end
-        @(negedge clk);
-        #1;
+        result_tready = next_edge >= result_stall_end;
+
+        // commands
+        if (cmds_sent < cmds_queued) begin
+          if (cmd_shown != cmds_sent) begin
+            cmd_shown = cmds_sent;
+            if (hold_q[cmds_sent] > 0) cpl_hold_end = next_edge + hold_q[cmds_sent];
+          end
+          beat       = beat_first[cmds_sent] + cmd_beat;
+          cmd_tvalid = 1'b1;
+          cmd_tdata  = beat_q[beat];
+          cmd_tlast  = cmd_beat == beat_count[cmds_sent] - 1;
+        end else begin
+          cmd_tvalid = 1'b0;
+          cmd_tlast  = 1'b0;
+        end
+        cpl_tready = next_edge >= cpl_hold_end;
       end
-      accepted = cycle + 1;
-      @(negedge clk);
     end
   endtask
 
-  task automatic lookup(input [1:0] profile, input [31:0] tag, input [511:0] fields,
-                        input [127:0] expected);
-    integer accepted;
+  task automatic monitor_ports;
+    integer next_edge;
+    integer outstanding;
+    integer due;
+    integer latency;
+    reg     lookup_moved;
+    reg     result_moved;
+    reg     cmd_moved;
+    reg     cpl_moved;
     begin
-      lookup_tvalid = 1'b1;
-      lookup_tdata = fields;
-      lookup_tuser = {profile, tag};
-      result_expected[lookups_issued] = expected;
-      wait_ready(0, accepted);
-      accept_cycle[lookups_issued] = accepted;
-      lookups_issued = lookups_issued + 1;
-      lookup_tvalid = 1'b0;
+      next_edge    = cycle + 1;
+      lookup_moved = lookup_tvalid && lookup_tready === 1'b1;
+      result_moved = result_tvalid === 1'b1 && result_tready;
+      cmd_moved    = cmd_tvalid && cmd_tready === 1'b1;
+      cpl_moved    = cpl_tvalid === 1'b1 && cpl_tready;
+
+      if (in_reset) begin
+        if (control !== 9'd0) begin
+          fail("a ready or valid output is not low in reset");
+          $display("  ready and valid outputs %b", control);
+        end
+        result_waiting = 1'b0;
+        cpl_waiting    = 1'b0;
+      end else begin
+        if (^control === 1'bx) begin
+          fail("a ready or valid output is unknown");
+          $display("  ready and valid outputs %b", control);
+        end
+
+        // held results and completions
+        if (result_waiting && (result_tvalid !== 1'b1 || result_tdata !== result_held))
+          fail("result dropped or changed before its transfer");
+        if (cpl_waiting && (cpl_tvalid !== 1'b1 || cpl_tdata !== cpl_held))
+          fail("completion dropped or changed before its transfer");
+        result_waiting = result_tvalid === 1'b1 && !result_tready;
+        result_held    = result_tdata;
+        cpl_waiting    = cpl_tvalid === 1'b1 && !cpl_tready;
+        cpl_held       = cpl_tdata;
+
+        // lookup acceptance against the outstanding limit and the entry write spacing
+        outstanding = lookups_accepted - lookups_done;
+        if (outstanding >= OutstandingLimit) begin
+          limit_cycles = limit_cycles + 1;
+          if (lookup_tready === 1'b1) begin
+            fail("lookup_tready high at the outstanding limit");
+            $display("  %0d lookups outstanding", outstanding);
+          end
+        end else if (lookup_tready !== 1'b1) begin
+          write_cycles = write_cycles + 1;
+          if (cmds_in_progress == 0) begin
+            fail("lookup_tready low below the limit with no command in progress");
+            $display("  %0d lookups outstanding", outstanding);
+          end else if (next_edge - last_write_slot < WriteSpacing) begin
+            fail("lookup_tready low for entry writes closer than 16 cycles");
+            $display("  cycles %0d and %0d", last_write_slot, next_edge);
+          end
+          last_write_slot = next_edge;
+        end
+
+        // result timing
+        if (lookups_done < lookups_accepted) begin
+          due = accept_cycle[lookups_done] + LookupLatency;
+          if (last_result_move + 1 > due) due = last_result_move + 1;
+          if (next_edge < due && result_tvalid === 1'b1) begin
+            fail("result offered before it is due");
+            $display("  lookup on case line %0d due in cycle %0d", lookup_line_q[lookups_done], due);
+          end
+          if (next_edge >= due && result_tvalid !== 1'b1) begin
+            fail("result not offered when due");
+            $display("  lookup on case line %0d due in cycle %0d", lookup_line_q[lookups_done], due);
+          end
+        end else if (result_tvalid === 1'b1) begin
+          fail("result without an outstanding lookup");
+        end
+
+        // a completion counts as offered from its first cycle of valid
+        if (cpl_tvalid === 1'b1 && !cpl_counted) begin
+          cpl_offered = cpl_offered + 1;
+          cpl_counted = 1'b1;
+        end
+
+        // results
+        if (result_moved && lookups_done < lookups_accepted) begin
+          if (verbose) $display("%0d result %032h", next_edge, result_tdata);
+          check_result(lookups_done, result_tdata);
+          latency = next_edge - accept_cycle[lookups_done];
+          if (latency != LookupLatency) results_late = results_late + 1;
+          if (latency > latency_longest) latency_longest = latency;
+          results_checked  = results_checked + 1;
+          last_result_move = next_edge;
+          lookups_done     = lookups_done + 1;
+        end
+
+        // lookups, open from the completions offered to the headers taken
+        if (lookup_moved) begin
+          if (verbose) $display("%0d lookup %0d %09h", next_edge, lookups_accepted, lookup_tuser);
+          accept_cycle[lookups_accepted] = next_edge;
+          version_low[lookups_accepted]  = cpl_offered;
+          version_high[lookups_accepted] = hdr_count;
+          lookups_accepted               = lookups_accepted + 1;
+        end
+
+        // commands
+        if (cmd_moved) begin
+          if (!in_packet) begin
+            if (verbose) $display("%0d header %032h", next_edge, cmd_tdata);
+            if (cmds_in_progress >= CommandLimit) fail("header taken with four commands in progress");
+            hdr_count        = hdr_count + 1;
+            cmds_in_progress = cmds_in_progress + 1;
+          end
+          in_packet = !cmd_tlast;
+          cmd_beat  = cmd_beat + 1;
+          if (cmd_beat == beat_count[cmds_sent]) begin
+            cmd_beat  = 0;
+            cmds_sent = cmds_sent + 1;
+          end
+        end
+
+        // completions, in command order
+        if (cpl_moved) begin
+          if (cpls_done >= cmds_sent) begin
+            fail("completion without an outstanding command");
+          end else begin
+            if (cpl_tdata !== cpl_expected[cpls_done] || cpl_tlast !== 1'b1) begin
+              fail("completion differs from the model");
+              $display("  command on case line %0d expected %032h observed %032h last %b",
+                       cpl_line[cpls_done], cpl_expected[cpls_done], cpl_tdata, cpl_tlast);
+            end
+            if (verbose) $display("%0d completion %032h", next_edge, cpl_tdata);
+            cpls_done        = cpls_done + 1;
+            cmds_in_progress = cmds_in_progress - 1;
+          end
+          cpl_counted = 1'b0;
+        end
+      end
+
+      // cycle watchdogs
+      if (lookup_moved || result_moved || cmd_moved || cpl_moved ||
+          (lookups_done == lookups_queued && cpls_done == cmds_queued))
+        quiet = 0;
+      else quiet = quiet + 1;
+      if (quiet > QuietLimit) begin
+        $display("FAIL gls (cycle watchdog, no transfer for %0d cycles, %0d of %0d results, %0d of %0d completions)",
+                 QuietLimit, lookups_done, lookups_queued, cpls_done, cmds_queued);
+        $finish;
+      end
+      if (cycle >= cycle_limit) begin
+        $display("FAIL gls (cycle watchdog at %0d cycles)", cycle_limit);
+        $finish;
+      end
     end
   endtask
 
-  task automatic command_beat(input [127:0] beat, input last);
-    integer accepted;
+  function automatic traffic_pending;
     begin
-      cmd_tvalid = 1'b1;
-      cmd_tdata  = beat;
-      cmd_tlast  = last;
-      wait_ready(1, accepted);
-      cmd_tvalid = 1'b0;
-      cmd_tlast  = 1'b0;
+      traffic_pending = lookups_done < lookups_queued || cpls_done < cmds_queued;
     end
-  endtask
+  endfunction
 
   task automatic register_write(input [11:0] address, input [31:0] data, input [3:0] strobe,
                                 input [1:0] response);
@@ -233,6 +496,7 @@ module ila_gls_tb;
     reg address_taken;
     reg data_taken;
     begin
+      if (traffic_pending()) fail("register write with lookups or commands pending");
       awvalid = 1'b1;
       awaddr  = address;
       wvalid  = 1'b1;
@@ -266,6 +530,7 @@ module ila_gls_tb;
         fail("register write response differs from the model");
         $display("  address %03h expected %0d observed %b", address, response, bresp);
       end
+      registers_checked = registers_checked + 1;
       @(negedge clk);
     end
   endtask
@@ -273,6 +538,7 @@ module ila_gls_tb;
   task automatic register_read(input [11:0] address, input [31:0] data, input [1:0] response);
     integer waited;
     begin
+      if (traffic_pending()) fail("register read with lookups or commands pending");
       arvalid = 1'b1;
       araddr  = address;
       waited  = 0;
@@ -303,25 +569,64 @@ module ila_gls_tb;
         $display("  address %03h expected %08h/%0d observed %08h/%b", address, data, response,
                  rdata, rresp);
       end
+      registers_checked = registers_checked + 1;
       @(negedge clk);
     end
   endtask
 
   task automatic drain;
-    integer waited;
     begin
-      waited = 0;
-      while (lookups_checked < lookups_issued || cpls_checked < cpls_expected) begin
+      while (traffic_pending() || lookup_tvalid || cmd_tvalid) @(negedge clk);
+      #3;
+    end
+  endtask
+
+  // Reset is asserted once every queued lookup and command has been taken, while their results and
+  // completions are still in flight, and drops them all.
+  task automatic reset_in_traffic(input integer hold_cycles);
+    integer lookups_in_flight;
+    begin
+      while (lookups_accepted < lookups_queued || cmds_sent < cmds_queued) begin
         @(negedge clk);
-        waited = waited + 1;
-        if (waited > WaitLimit) begin
-          fail("results or completions missing");
-          $display("  lookups %0d of %0d, completions %0d of %0d", lookups_checked, lookups_issued,
-                   cpls_checked, cpls_expected);
-          $finish;
-        end
+        #3;
       end
-      #2;
+      @(negedge clk);
+      #3;
+      lookups_in_flight = lookups_accepted - lookups_done;
+      if (lookups_in_flight == 0 || cmds_in_progress == 0) begin
+        fail("reset record found no lookup or no command in flight");
+        $display("  %0d lookups and %0d commands in flight", lookups_in_flight, cmds_in_progress);
+      end
+      rst_ni   = 1'b0;
+      in_reset = 1'b1;
+      #1;
+      if (control !== 9'd0) begin
+        fail("a ready or valid output is not low right after rst_ni is asserted");
+        $display("  ready and valid outputs %b", control);
+      end
+      resets            = resets + 1;
+      dropped_lookups   = dropped_lookups + lookups_in_flight;
+      dropped_commands  = dropped_commands + cmds_in_progress;
+      lookups_done      = lookups_accepted;
+      cpls_done         = cmds_sent;
+      versions          = versions + 1;
+      hdr_count         = versions;
+      cpl_offered       = versions;
+      last_rank         = 2 * versions;
+      cmds_in_progress  = 0;
+      in_packet         = 1'b0;
+      cpl_counted       = 1'b0;
+      last_result_move  = -1000;
+      last_write_slot   = -1000;
+      result_stall_end  = 0;
+      cpl_hold_end      = 0;
+      repeat (hold_cycles) @(negedge clk);
+      #3;
+      rst_ni = 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
+      in_reset = 1'b0;
     end
   endtask
 
@@ -331,7 +636,6 @@ module ila_gls_tb;
   reg [8*16:1] word;
   reg [8*4096:1] rest;
   reg [511:0] fields;
-  reg [127:0] beats[MaxBeats];
   reg [127:0] expected;
   reg [31:0] address;
   reg [31:0] data;
@@ -342,7 +646,10 @@ module ila_gls_tb;
   integer count;
   integer steps;
   integer version;
+  integer step;
   integer beat;
+  integer pending_stall;
+  integer pending_hold;
   reg [8*512:1] case_name;
   reg done;
 
@@ -351,6 +658,8 @@ module ila_gls_tb;
       $display("FAIL gls (no +case= file)");
       $finish;
     end
+    if ($value$plusargs("cycle_limit=%d", count)) cycle_limit = count;
+    verbose = $test$plusargs("verbose");
     file = $fopen(case_name, "r");
     if (file == 0) begin
       $display("FAIL gls (cannot open the case file)");
@@ -370,6 +679,8 @@ module ila_gls_tb;
     @(negedge clk);
     in_reset = 1'b0;
 
+    pending_stall = 0;
+    pending_hold = 0;
     done = 1'b0;
     while (!done) begin
       status = $fscanf(file, "%s", word);
@@ -381,35 +692,89 @@ module ila_gls_tb;
         status = $fgets(rest, file);
       end else if (word == "cfg") begin
         status = $fscanf(file, "%h %h %h %h", address, data, strobe, response);
+        if (status != 4) fail("cfg record not parsed");
         register_write(address[11:0], data, strobe[3:0], response[1:0]);
       end else if (word == "rd") begin
         status = $fscanf(file, "%h %h %h", address, data, response);
+        if (status != 3) fail("rd record not parsed");
         register_read(address[11:0], data, response[1:0]);
       end else if (word == "cmd") begin
         status = $fscanf(file, "%d", count);
-        if (count < 1 || count > MaxBeats) fail("command beat count out of range");
+        if (status != 1 || count < 1 || count > MaxBeats) fail("command beat count out of range");
+        if (cmds_queued >= MaxCommands || beats_stored + count > MaxBeatsTotal) begin
+          fail("too many commands for the testbench");
+          $finish;
+        end
+        beat_first[cmds_queued] = beats_stored;
+        beat_count[cmds_queued] = count;
         for (beat = 0; beat < count; beat = beat + 1) begin
-          status = $fscanf(file, "%h", beats[beat]);
+          status = $fscanf(file, "%h", beat_q[beats_stored]);
+          if (status != 1) fail("command beat not parsed");
+          beats_stored = beats_stored + 1;
         end
         status = $fscanf(file, "%s %h", word, expected);
         case_line = case_line + 1;
-        if (word != "cpl") fail("command without its completion record");
-        cpl_expected[cpls_expected] = expected;
-        cpls_expected = cpls_expected + 1;
-        for (beat = 0; beat < count; beat = beat + 1) begin
-          command_beat(beats[beat], beat == count - 1);
-        end
+        if (status != 2 || word != "cpl") fail("command without its completion record");
+        cpl_expected[cmds_queued] = expected;
+        cpl_line[cmds_queued] = case_line - 1;
+        hold_q[cmds_queued] = pending_hold;
+        pending_hold = 0;
+        versions = versions + 1;
+        cmds_queued = cmds_queued + 1;
       end else if (word == "lkp") begin
+        if (lookups_queued >= MaxLookups) begin
+          fail("too many lookups for the testbench");
+          $finish;
+        end
         status = $fscanf(file, "%h %h %h", profile, tag, fields);
-        status = $fscanf(file, "%s %d %d %h", word, steps, version, expected);
+        if (status != 3) fail("lkp record not parsed");
+        status = $fscanf(file, "%s %d", word, steps);
         case_line = case_line + 1;
-        if (word != "exp" || steps != 1) fail("lookup without a single expected result");
-        lookup(profile[1:0], tag, fields, expected);
-      end else if (word == "sync") begin
+        if (status != 2 || word != "exp" || steps < 1) fail("lookup without its expected results");
+        if (steps_stored + steps > MaxSteps) begin
+          fail("too many expected results for the testbench");
+          $finish;
+        end
+        lookup_profile_q[lookups_queued] = profile[1:0];
+        lookup_tag_q[lookups_queued] = tag;
+        lookup_fields_q[lookups_queued] = fields;
+        lookup_line_q[lookups_queued] = case_line - 1;
+        lookup_stall_q[lookups_queued] = pending_stall;
+        pending_stall = 0;
+        step_first[lookups_queued] = steps_stored;
+        step_count[lookups_queued] = steps;
+        for (step = 0; step < steps; step = step + 1) begin
+          status = $fscanf(file, "%d %h", version, expected);
+          if (status != 2) fail("expected result not parsed");
+          if (step == 0 && version != 0) fail("step function does not start at version 0");
+          step_version[steps_stored] = version;
+          step_result[steps_stored] = expected;
+          steps_stored = steps_stored + 1;
+        end
+        if (steps > 1) shared_lookups = shared_lookups + 1;
+        lookups_queued = lookups_queued + 1;
+      end else if (word == "stall") begin
+        status = $fscanf(file, "%d", count);
+        if (status != 1 || count < 1) fail("stall record not parsed");
+        pending_stall = count;
+        stall_records = stall_records + 1;
+      end else if (word == "hold") begin
+        status = $fscanf(file, "%d", count);
+        if (status != 1 || count < 1) fail("hold record not parsed");
+        pending_hold = count;
+        hold_records = hold_records + 1;
+      end else if (word == "idle") begin
+        status = $fscanf(file, "%d", count);
+        if (status != 1) fail("idle record not parsed");
+        repeat (count) @(negedge clk);
+      end else if (word == "reset") begin
+        status = $fscanf(file, "%d", count);
+        if (status != 1 || count < 1) fail("reset record not parsed");
+        reset_in_traffic(count);
+      end else if (word == "sync" || word == "end") begin
+        if (pending_stall != 0 || pending_hold != 0) fail("stall or hold record with no traffic after it");
         drain;
-      end else if (word == "end") begin
-        drain;
-        done = 1'b1;
+        done = word == "end";
       end else begin
         fail("record not supported by the gate-level testbench");
         done = 1'b1;
@@ -417,13 +782,24 @@ module ila_gls_tb;
     end
 
     repeat (LookupLatency + 4) @(negedge clk);
-    if (errors == 0 && lookups_issued > 0 && lookups_checked == lookups_issued &&
-        cpls_checked == cpls_expected) begin
-      $display("%0d lookups, %0d commands, %0d cycles", lookups_issued, cpls_expected, cycle);
+    $display("%0d lookups, %0d commands, %0d register accesses, %0d resets, %0d cycles", lookups_queued,
+             cmds_queued, registers_checked, resets, cycle);
+    $display("results: %0d checked, %0d later than %0d cycles behind a stall, longest %0d cycles",
+             results_checked, results_late, LookupLatency, latency_longest);
+    $display("results with a command in flight: %0d, %0d with an old and a new answer, %0d new, %0d between two commits",
+             results_open, results_either, results_changed, results_between);
+    $display("cycles at the outstanding limit %0d, entry write cycles %0d, %0d result stalls, %0d completion holds",
+             limit_cycles, write_cycles, stall_records, hold_records);
+    $display("reset dropped %0d lookups and %0d commands in flight", dropped_lookups, dropped_commands);
+
+    // the case must reach what it was written for
+    if (stall_records > 0 && limit_cycles == 0) fail("no result stall reached the outstanding limit");
+    if (shared_lookups > 0 && results_either == 0) fail("no lookup in flight had an old and a new answer");
+    if (errors == 0 && lookups_queued > 0 && lookups_done == lookups_queued && cpls_done == cmds_queued) begin
       $display("PASS gls");
     end else begin
       $display("FAIL gls (%0d errors, %0d of %0d results, %0d of %0d completions)", errors,
-               lookups_checked, lookups_issued, cpls_checked, cpls_expected);
+               lookups_done, lookups_queued, cpls_done, cmds_queued);
     end
     $finish;
   end
