@@ -12,5 +12,6 @@ ci:
 	stage formal; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS) || { echo "ci: mutants failed"; status=1; }; \
 	stage mutants; \
+	$(MAKE) --no-print-directory gls-rtl || { echo "ci: gls-rtl failed"; status=1; }; stage gls-rtl; \
 	$(MAKE) --no-print-directory coverage TEST_JOBS=$(CI_JOBS) || status=1; stage coverage; \
 	exit $$status
