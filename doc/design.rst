@@ -1,9 +1,11 @@
 Illescas-ACL design
 ===================
 
-This document describes how the block is built. What is seen at its ports and
-registers is specified in the interface specification, which this document
-does not repeat.
+The block is a fixed lookup pipeline with an update path beside it. The update
+path turns commands into entry writes and commit changes and feeds them into
+the same pipeline as the lookups, which keeps every rule change in order with
+the traffic. The behaviour at the ports and registers is given in the
+interface specification and is not repeated here.
 
 Lookup path
 -----------
@@ -51,7 +53,8 @@ acceptance cycle.
        slot's commit change updates the commit vector
    * - 8 to 10
      - ``ila_match_resolver``
-     - Priority reduction across groups and banks, then a spare stage
+     - Priority reduction across the groups of each bank, banks outside the
+       lookup's region dropped, reduction across banks, then a spare stage
    * - 11
      - ``ila_action_fetch``
      - Action read request or a slot's action write, taken into the RAM
@@ -92,10 +95,11 @@ Key construction
 
 The key builder samples the lookup's profile in its first stage and carries
 the placement selects and bank enables with the lookup, so one lookup is never
-built from two settings. The range encoder is one combinational datapath for
-all modes. It forms a reflection mask from the low bit of each chunk's upper
-neighbour, applies it, and writes each chunk as a fence code at chunk 1, 2 or
-4.
+built from two settings. The bank enables gate the search valid of each bank
+and also travel with the lookup to the match resolver. The range encoder is
+one combinational datapath for all modes. It forms a reflection mask from the
+low bit of each chunk's upper neighbour, applies it, and writes each chunk as
+a fence code at chunk 1, 2 or 4.
 
 Rule expander
 -------------
@@ -115,8 +119,8 @@ and field counts are kept beside them. An insert takes a free bank when its
 counting pass starts and holds it until its last entry is taken, or until its
 header is refused. A delete and a command that arrives with a refusal take no
 bank, so they are counted and presented even while both banks are held. A
-rule that the budget check refuses gives its bank back when its count is
-done.
+rule that the budget check refuses gives its bank back when it passes to the
+header slot.
 
 A counted command waits in a header slot, and its header is presented there
 as soon as its count is done, also while an earlier rule's entries are still
@@ -223,7 +227,8 @@ command that needs the table until that insert's bookkeeping is done. A delete
 and a refusal need no write stage. They are entered in the order queue behind
 the insert being written, and the plan stage goes on to the next command. A
 header refused by its status (FORMAT, PROFILE, RULE, RANGE or BUDGET) needs no
-table state and is queued even while an insert is being planned.
+table state and is queued at once, also while an earlier insert is still being
+moved and written. It waits while the plan stage is busy with another command.
 
 The order queue holds four commands, which is the most that can be in
 progress at once, and the completion FIFO behind it two. The head of the queue
@@ -253,17 +258,21 @@ at the bookkeeping. Reset empties both stages and the order queue.
 
 On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
 on five seeds (``make test-update_engine_rate``), against the minimum of 16
-that the write-slot spacing allows.
+that the write-slot spacing allows. An insert there costs 43 to 57 entry
+writes, most of them moves, and on one of the seeds this puts the command rate
+below the target of the specification.
 
 Commands and registers
 ----------------------
 
 The command interface parses the command stream, takes the profile snapshot at
 each header, sets the statuses that need no table state, and keeps a count of
-commands in progress per profile. The register block applies a profile write
-only when no commit change is being accepted by the arbiter or is on its way
-to the resolver, and checks it in the cycle it takes effect. A header for the same profile in that cycle
-wins, because the command interface reports it as in progress combinationally.
+commands in progress per profile. It holds one parsed command for the expander,
+and completions pass through its own two-entry FIFO to the port. The register
+block applies a profile write only when no commit change is being accepted by
+the arbiter or is on its way to the resolver, and checks it in the cycle it
+takes effect. A header for the same profile in that cycle wins, because the
+command interface reports it as in progress combinationally.
 
 Memories
 --------
@@ -296,6 +305,9 @@ Memories
    * - Result queue
      - 16 x 128
      - Flops through ``ila_fifo``
+   * - Expander strings
+     - 2 x 3 x 30 x 32
+     - Flops in ``ila_rule_expander_buffer``, two buffer banks of three fields
 
 TCAM macro contract
 ~~~~~~~~~~~~~~~~~~~
@@ -303,6 +315,17 @@ TCAM macro contract
 A bank search compares the key presented in cycle *n* against the array as it
 stands in that cycle and returns the 1,024-bit hit vector in cycle *n* + 2. A
 write presented in cycle *n* affects only searches presented after cycle *n*.
+
+The output of a bank that is not searched in cycle *n* may hold an earlier
+vector or take any value in cycle *n* + 2. The match resolver keeps the rules
+of other profiles out of a lookup without help from the macro. It carries the
+lookup's bank enables for four stages and clears the hit of every bank outside
+the region in cycle 8, after that bank's own reduction, which costs one gate
+per bank rather than one per entry. The resolver asserts that every reported
+hit lies in a bank of the lookup's region. The macro model returns zeros from
+an unsearched bank by default and holds its last vector or gives random bits
+when the testbench passes ``+tcam_idle=hold`` or ``+tcam_idle=random``.
+
 The macro is a testbench model, so synthesis and timing use the timing abstract
 ``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must
 meet. They are taken from the rising edge of ``clk_i`` and hold at every
@@ -324,7 +347,8 @@ corner.
      - Row decode and bit-line drive start at the edge.
    * - ``hit_o``
      - Valid 550 ps after the edge that opens the cycle it is due in, at
-       loads up to 40 fF
+       loads up to 40 fF, with a transition of 30 ps at 2 fF and 90 ps at
+       40 fF
      - The match lines evaluate in the cycle after the key and are latched at
        its end. The hit register at the resolver input then leaves the rest of
        the cycle for the route from the bank.

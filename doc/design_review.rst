@@ -7,7 +7,8 @@ below was shown with a concrete failing case, and the plan was fixed before
 the RTL was written. A second reading of the plan later added D1 to D3. The
 command overlap of the update engine, which plans a command while the previous
 insert writes, was reviewed the same way before its RTL was written and added
-O1 to O4. The last column names the test or run that covers the case.
+O1 to O4. A reading of the specification against the RTL added A1, which was
+fixed in the RTL and shown failing on the earlier RTL. The last column names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +29,10 @@ O1 to O4. The last column names the test or run that covers the case.
        and no partial encoding. The specification gives both case tables.
      - ``make test-rule_expander_w8`` (every 8-bit range in all seven
        modes), ``make test-rule_expander`` ([1, 65534] in every mode),
-       ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]), ``make test-top_ranges``,
-       ``make formal-expander``
+       ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]),
+       ``make test-top_ranges``, ``make formal-expander`` (every mode at 4
+       bits, every mode but CGFE at chunk 1 at 8 bits, whose task has no
+       result)
    * - R2
      - The next rule's counting pass overwrites the only string buffer while
        the current rule is still emitting, so the current rule is committed
@@ -38,12 +41,13 @@ O1 to O4. The last column names the test or run that covers the case.
      - serious
      - Two buffer banks per field. A command takes a profile snapshot at its
        header and is in progress until its completion, which refuses profile
-       writes for it. A header and a profile write in the same cycle resolve
-       in favour of the command. Table checks run when the engine starts the
+       writes for it. A header in the cycle in which a profile write takes
+       effect wins over the write. Table checks run when the engine starts the
        command.
      - ``make test-rule_expander`` (back-to-back rules under backpressure),
        ``make test-top_back2back``, ``make test-top_profile``,
-       ``make test-reg_block``
+       ``make test-regs_pair`` (header one cycle before, in and after the
+       cycle in which the write takes effect), ``make test-reg_block``
    * - R3
      - With a lookup offered every cycle, an arbiter placed after key
        placement never finds an empty slot, so an insert never commits, or an
@@ -79,8 +83,11 @@ O1 to O4. The last column names the test or run that covers the case.
        from above still cost 120 to 450 moves per insert, because free
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
-       downward split, which brings an insert to about 50 entry writes.
-     - ``make test-update_engine_rate``, ``make test-top_churn_s1`` to ``_s3``
+       downward split, which brings an insert to 43 to 57 entry writes on the
+       five seeds of ``make test-update_engine_rate``.
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``
+       (a listed known failure, seed 11 misses one million commands a
+       second)
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -167,7 +174,21 @@ O1 to O4. The last column names the test or run that covers the case.
        completions that drains in command order, so the next insert is
        planned while the previous one writes. The gain is measured on the
        churn before and after the change, not derived.
-     - ``make test-update_engine_rate`` (five seeds), ``make test-top_churn_s1`` to ``_s3``,
+     - ``make test-update_engine_rate`` (five seeds, seed 11 a listed known
+       failure), ``make test-top_churn_s1`` to ``_s3``,
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
        reset_both_stages_busy), ``make test-top_overlap_cplfull``,
        ``make test-top_overlap_reset``
+   * - A1
+     - Lookups are kept out of other profiles' banks only by the TCAM macro
+       returning an all-zero hit vector when it is not searched. A macro that
+       holds its last output lets a lookup of profile 0 that misses in its own
+       banks report the entry of profile 1 that the previous lookup hit.
+     - serious
+     - The resolver carries each lookup's bank enables with it and clears the
+       hit of every bank outside the lookup's region after the bank's own
+       reduction. An unsearched bank's output may be anything.
+     - ``make test-match_resolver`` (random enables, unsearched banks giving
+       zeros, ones, random or held vectors), ``make
+       test-top_region_isolation`` (``+tcam_idle=hold``), ``make
+       test-top_region_isolation_random`` (``+tcam_idle=random``)
