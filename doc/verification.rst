@@ -69,6 +69,10 @@ Tests
        changes, the simulation twin of the ordering proof
    * - ``test-top_<case>``
      - Case files of the model replayed on ``ila_top`` (table below)
+   * - ``gls-rtl``
+     - The gate-level testbench and its case on the RTL: separate command and
+       lookup windows, the result port held up to the limit of 15 lookups,
+       commands with lookups on the rules they change, reset in traffic
 
 The top-level cases are listed below. Each is run with its own testbench seed
 for gaps and backpressure, except where a measurement needs every ready held
@@ -115,6 +119,10 @@ high.
    * - ``overlap_cplfull``, ``overlap_reset``
      - Commands with the completion port held not ready, and reset while
        commands are planned, written and queued
+   * - ``region_isolation``, ``region_isolation_random``
+     - Two profiles with rules on the same keys and a disabled profile,
+       looked up in every order, while the TCAM model holds the last hit
+       vector of a bank that is not searched or gives random bits there
    * - ``edges``
      - Every mode on every range field position, with all three fields
        enabled, on single values, two-value ranges and halves at 0, 32767,
@@ -305,9 +313,11 @@ Block requirements
        in which ``lookup_tready`` is low below the limit must be 16 or more
        cycles after the previous one.
    * - Pipelined priority tree across 8,192 hits
-     - ``match_resolver``, ``priority``
+     - ``match_resolver``, ``priority``, ``region_isolation``,
+       ``region_isolation_random``
      - Every entry alone and with a lower entry of its group, priority
-       across banks, commit changes in a lookup's slot
+       across banks, commit changes in a lookup's slot. At the top, the
+       banks of other profiles masked whatever hits they give.
    * - Action fetch and in-order result queue
      - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``
      - In-order results under stalls, latency after a stall
@@ -368,8 +378,8 @@ Block requirements
      - Every ready and valid output low from the assertion of ``rst_ni``
        until the block leaves reset, checked in every cycle
    * - Reset in mid-traffic, and an access in the first cycle after it
-     - ``reset``, ``overlap_reset``, ``cmd_if``, ``reg_block``,
-       ``search_arbiter``, ``result_queue``
+     - ``reset``, ``overlap_reset``, ``gls-rtl``, ``cmd_if``,
+       ``reg_block``, ``search_arbiter``, ``result_queue``
      - Reset with lookups, a command, an entry write and a profile write in
        flight. The testbench fails unless a lookup, a command header, a
        register write and a register read are all taken in the first cycle
@@ -389,10 +399,13 @@ Interface specification
      - Test or make target
      - What is checked
    * - Clock and reset
-     - ``reset``, ``overlap_reset``, ``reset_sync``
+     - ``reset``, ``overlap_reset``, ``reset_sync``, ``cmd_if``
      - Release on the second edge that samples ``rst_ni`` high, quiet ports
        in reset, counters, errors, profiles and table cleared, old entries
-       not matched after reset
+       not matched after reset. A response offered after reset for an access
+       taken before it fails the test. A header after a command cut short by
+       reset is checked by ``cmd_if``, and at the top only where the last
+       command before the reset is still being sent.
    * - Ports
      - every top-level case
      - Valid and payload held until the transfer on all nine channels,
@@ -407,7 +420,8 @@ Interface specification
      - every top-level case, ``stall``, ``stall_update``
      - Every result offered exactly when due, 14 cycles after a stall ends
    * - Lookups, results
-     - every top-level case, ``priority``
+     - every top-level case, ``priority``, ``region_isolation``,
+       ``region_isolation_random``
      - The whole 128-bit result beat, reserved bits included
    * - Key construction and key word selects
      - ``key_builder``, ``fields``, ``edges``
