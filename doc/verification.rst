@@ -40,7 +40,8 @@ Tests
      - Writes, searches and the compare-in-the-key-cycle rule of the macro
    * - ``test-match_resolver``
      - Priority across 8,192 hits with commit changes in the lookup's slot,
-       at full and reduced table size
+       at full and reduced table size, and bank enables, with the banks that
+       are not searched giving zeros, ones, random or held vectors
    * - ``test-action_fetch``, ``test-result_queue``, ``test-fifo``
      - Action reads beside writes, in-order results under stalls, queue flags
    * - ``test-rule_expander``
@@ -121,8 +122,9 @@ high.
        commands are planned, written and queued
    * - ``region_isolation``, ``region_isolation_random``
      - Two profiles with rules on the same keys and a disabled profile,
-       looked up in every order, while the TCAM model holds the last hit
-       vector of a bank that is not searched or gives random bits there
+       looked up in turn, with the banks that are not searched holding their
+       last hit vector (``+tcam_idle=hold``) or giving random bits
+       (``+tcam_idle=random``)
    * - ``edges``
      - Every mode on every range field position, with all three fields
        enabled, on single values, two-value ranges and halves at 0, 32767,
@@ -418,7 +420,10 @@ Interface specification
        spacing of write slots. The unit test checks the exact rule.
    * - Lookups, latency and order
      - every top-level case, ``stall``, ``stall_update``
-     - Every result offered exactly when due, 14 cycles after a stall ends
+     - Every result offered exactly when due, 14 cycles after a stall ends.
+       In the same runs, the assertions ``a_lookup_latency`` and
+       ``a_result_tag`` of ``ila_top`` check that every accepted lookup
+       reaches the result queue after 14 cycles with its tag.
    * - Lookups, results
      - every top-level case, ``priority``, ``region_isolation``,
        ``region_isolation_random``
