@@ -148,7 +148,9 @@ high.
        and commands flow
    * - ``stall_update``
      - Result-port stalls of 20, 150 and 2,500 cycles with 15 lookups
-       outstanding while an insert moves up to 56 blocks and a delete runs
+       outstanding while an insert moves up to 56 blocks and a delete runs.
+       Then reset during a stall that holds 15 lookups, 300 cycles after the
+       header of an insert that moves seven blocks.
 
 Top-level churn stress
 ----------------------
@@ -380,10 +382,11 @@ Block requirements
      - Every ready and valid output low from the assertion of ``rst_ni``
        until the block leaves reset, checked in every cycle
    * - Reset in mid-traffic, and an access in the first cycle after it
-     - ``reset``, ``overlap_reset``, ``gls-rtl``, ``cmd_if``,
+     - ``reset``, ``overlap_reset``, ``stall_update``, ``gls-rtl``, ``cmd_if``,
        ``reg_block``, ``search_arbiter``, ``result_queue``
      - Reset with lookups, a command, an entry write and a profile write in
-       flight. The testbench fails unless a lookup, a command header, a
+       flight, and in ``stall_update`` with 15 lookups held by a result-port
+       stall. The testbench fails unless a lookup, a command header, a
        register write and a register read are all taken in the first cycle
        after reset.
    * - Error handling of commands

@@ -444,6 +444,25 @@ def case_stall_update(seed=SEED_STALL_UPDATE):
         w.sync()
     w.rd(dev.REG_MOVES)
     w.rd(dev.REG_STATUS)
+    w.sync()
+
+    # a stream no longer than the limit plus the one held lookup leaves the lookup queue empty, so
+    # the reset comes while the stall still holds 15 lookups
+    w.comment("reset with 15 lookups held by a stall and an insert moving blocks")
+    w.stall(3000)
+    w.stream(16)
+    outcome = s.insert(0, middle + 10, [(0, 65535), (1, 255)], value=(middle + 10) << 32, care=exact)
+    w.comment("insert of rule %d would move %d blocks" % (middle + 10, len(outcome.moved)))
+    w.idle(300)
+    w.reset(4)
+    w.cfg(prf(3, dev.PRF_BUDGET), 321)
+    w.rd(dev.REG_ID)
+    s.lookup(0, {0: 1000, 1: 17, id_word: middle})
+    s.insert(0, middle, [(0, 65535), (1, 255)])
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_LOOKUPS, dev.REG_HITS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED,
+                    dev.REG_MOVES, prf(0, dev.PRF_CTRL), prf(3, dev.PRF_BUDGET)):
+        w.rd(address)
     return s
 
 
