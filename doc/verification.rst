@@ -382,8 +382,8 @@ Block requirements
      - Every ready and valid output low from the assertion of ``rst_ni``
        until the block leaves reset, checked in every cycle
    * - Reset in mid-traffic, and an access in the first cycle after it
-     - ``reset``, ``overlap_reset``, ``stall_update``, ``gls-rtl``, ``cmd_if``,
-       ``reg_block``, ``search_arbiter``, ``result_queue``
+     - ``reset``, ``overlap_reset``, ``stall_update``, ``gls-rtl``,
+       ``cmd_if``, ``reg_block``, ``search_arbiter``, ``result_queue``
      - Reset with lookups, a command, an entry write and a profile write in
        flight, and in ``stall_update`` with 15 lookups held by a result-port
        stall. The testbench fails unless a lookup, a command header, a
