@@ -144,8 +144,9 @@ high.
        written, every profile register of every profile written with random
        data, strobes and low address bits, ``ERROR`` cleared bit by bit, a
        read and a write taken in one cycle, ``STATUS`` and a refused profile
-       write while completions are held, and the counters read while lookups
-       and commands flow
+       write while completions are held, ``STATUS`` read from two cycles
+       before to two cycles after an insert header, and the counters read
+       while lookups and commands flow
    * - ``stall_update``
      - Result-port stalls of 20, 150 and 2,500 cycles with 15 lookups
        outstanding while an insert moves up to 56 blocks and a delete runs.
@@ -484,9 +485,10 @@ Interface specification
    * - Register map
      - ``reg_block``, ``profile``, ``registers``
      - Reset values of every register, every offset read, ``STATUS`` bits
-       3 to 0 while completions are held. A counter read under traffic must
-       equal the testbench's own count of the transfers before the cycle in
-       which the read is taken.
+       3 to 0 while completions are held and against the cycle of a header,
+       and bits 29 to 16 with an insert committed but its completion held.
+       A counter read under traffic must equal the testbench's own count of
+       the transfers before the cycle in which the read is taken.
    * - Profile changes
      - ``reg_block``, ``regs_pair``, ``profile``, ``write_offset``,
        ``disabled_region``, ``registers``
@@ -511,9 +513,12 @@ These requirements have no check, or are checked only in part:
 * An error in the cycle of the clear of its bit is checked at the top only
   for an unmapped read against the clear of ADDRESS. The other meetings are
   checked by ``reg_block``.
-* ``STATUS`` bit 4 is checked by ``reg_block`` only. The occupied count of
-  ``STATUS`` is read only while no command is in progress, because the
-  specification gives no cycle in which it changes.
+* ``STATUS`` bit 4, and a profile register read while a write to it waits,
+  are checked only against the register model of ``reg_block``, because the
+  cycle in which a waiting write takes effect depends on commit changes that
+  the ports do not show.
+  The occupied count of ``STATUS`` is read at the top only well after or well
+  before the commit change of a command.
 * At the top, ``lookup_tready_o`` is not checked to be low exactly when a
   write is waiting, because the testbench cannot see the waiting write.
   ``search_arbiter`` checks the rule exactly.

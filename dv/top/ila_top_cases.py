@@ -377,6 +377,19 @@ def case_registers(seed=SEED_REGISTERS):
         w.rd(address)
     w.cfg(dev.REG_ERROR, 0x3)
     w.sync()
+    w.comment("STATUS read against the header of an insert, before, in and after its cycle")
+    for offset in (-2, -1, 0, 1, 2):
+        w.idle(20)
+        status = w.device.read(dev.REG_STATUS)[0]
+        w.lines.append("skew hdr %d" % offset)
+        w.mixed = True
+        s.expect(s.insert(0, 900 + offset, [(1, 65534)]).status, dev.ST_OK, "insert against a read")
+        w.mixed = False
+        # the entries are written at one per 16 cycles, so the commit is far behind the read
+        w.lines.append("rd %03x %08x %x" % (dev.REG_STATUS, status | (1 if offset >= 0 else 0), dev.RESP_OKAY))
+        w.sync()
+        s.delete(0, 900 + offset)
+        w.sync()
     w.comment("once the commands are done the same write is taken")
     s.expect(w.cfg(prf(2, dev.PRF_BUDGET), 55), dev.RESP_OKAY, "budget write")
     for address in (prf(2, dev.PRF_BUDGET), dev.REG_STATUS, dev.REG_ERROR, dev.REG_LOOKUPS, dev.REG_HITS,

@@ -1147,8 +1147,8 @@ module ila_top_tb;
           automatic axi_item a;
           automatic int gate;
           for (int j = i + 1; j < cases.records.size() && pair.size() < 2; j++) pair.push_back(cases.records[j]);
-          if (pair.size() != 2 || pair[0].kind != REC_CMD || pair[1].kind != REC_CFG)
-            $fatal(1, "%s: skew must be followed by a cmd and a cfg record", where(r.line));
+          if (pair.size() != 2 || pair[0].kind != REC_CMD || !(pair[1].kind == REC_CFG || (pair[1].kind == REC_RD && r.name == "hdr")))
+            $fatal(1, "%s: skew must be followed by a cmd and a cfg record, or by a cmd and a rd for hdr", where(r.line));
           while (!ports_quiet()) @(negedge clk);
           c = make_cmd(pair[0]);
           a = make_axi(pair[1]);
@@ -1173,9 +1173,12 @@ module ila_top_tb;
           if (r.name == "cpl" && last_write_move - last_cpl_move != r.count)
             $fatal(1, "%s: write taken %0d cycles after the completion, %0d wanted", where(r.line),
                    last_write_move - last_cpl_move, r.count);
-          if (r.name == "hdr" && last_write_move - last_hdr_move != r.count)
+          if (r.name == "hdr" && a.write && last_write_move - last_hdr_move != r.count)
             $fatal(1, "%s: write taken %0d cycles after the header, %0d wanted", where(r.line),
                    last_write_move - last_hdr_move, r.count);
+          if (r.name == "hdr" && !a.write && last_read_move - last_hdr_move != r.count)
+            $fatal(1, "%s: read taken %0d cycles after the header, %0d wanted", where(r.line),
+                   last_read_move - last_hdr_move, r.count);
         end
         REC_STALL: begin
           stall_mode = 1'b1;
