@@ -153,6 +153,27 @@ high.
        Then reset during a stall that holds 15 lookups, 300 cycles after the
        header of an insert that moves seven blocks.
 
+In every case the top-level testbench also checks, cycle by cycle, what the
+interface specification fixes at the ports:
+
+* every ready and valid output low from the assertion of ``rst_ni`` until the
+  block leaves reset,
+* valid and payload held until the transfer on every channel, and
+  ``cpl_tlast_o`` high on every completion,
+* ``lookup_tready_o`` low with 15 lookups outstanding, and low below that only
+  while a command is in progress and at least 16 cycles after the previous
+  such cycle,
+* each result offered exactly in its due cycle, and compared in full with the
+  results that the model allows in its window of versions,
+* no header taken while four commands are in progress, and every completion
+  compared in full in command order,
+* write and read requests taken exactly when the register rules allow, read
+  responses in the next cycle, and write responses in the next cycle outside
+  the profile registers.
+
+The protection inputs ``axil_awprot_i`` and ``axil_arprot_i`` take random
+values in every cycle.
+
 Top-level churn stress
 ----------------------
 
