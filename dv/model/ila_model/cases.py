@@ -1533,10 +1533,10 @@ def case_full_churn(seed=SEED_FULL_CHURN):
 SEED_RESET_PACKET = 0x5EED0204
 
 
-# reset while a long packet is on the command stream, at several beats into it
+# reset while a long packet is on the command stream, and while an insert moves blocks
 
 def case_reset_packet(seed=SEED_RESET_PACKET):
-    s = WideScenario("reset in the middle of a long command packet, then a clean header", seed)
+    s = WideScenario("reset in the middle of a long command packet or of a move chain", seed)
     w = s.writer
     for number in (100, 1500):
         for words in wide_probes(wide_ranges((6, 5, 1), number), number)[:3]:
@@ -1575,6 +1575,38 @@ def case_reset_packet(seed=SEED_RESET_PACKET):
         w.sync()
         s.wide_delete(0, 700)
         s.wide_delete(0, 1024)
+        s.disable(0)
+        w.sync()
+
+    for turn, wait in enumerate((300, 900, 2500)):
+        w.comment("reset about %d cycles after an insert with a move chain" % wait)
+        s.setup(0, 0, 1, WIDE_FIELDS, WIDE_SELECTS)
+        w.sync()
+        for number in range(150, 2048, 300):
+            s.wide_insert(0, number, (15, 16, 1), variant=number)
+        w.sync()
+        chain = s.wide_insert(0, 1101, (16, 15, 1), variant=turn)
+        w.comment("rule 1101 moves %d blocks with %d entry moves" % (len(chain.moved), chain.moves))
+        w.idle(wait)
+        w.reset(2)
+        old = dict(s.present)
+        s.present = {}
+        w.cfg(prf(3, dev.PRF_BUDGET), 60 + turn)
+        w.rd(dev.REG_ERROR)
+        s.lookup(0, {0: 32768, 1: 32768, 2: 0, 3: 100})
+        s.delete(0, 1101)
+        w.sync()
+        w.comment("nothing of the old table matches, and a new rule is placed as in an empty table")
+        s.setup(0, 0, 1, WIDE_FIELDS, WIDE_SELECTS)
+        w.sync()
+        for number in sorted(old):
+            for words in wide_probes(old[number][1], number)[:3]:
+                s.lookup(0, words)
+        s.wide_insert(0, 1101, (16, 15, 1), variant=turn)
+        s.probe_all()
+        w.rd(dev.REG_STATUS)
+        w.sync()
+        s.wide_delete(0, 1101)
         s.disable(0)
         w.sync()
     return s
