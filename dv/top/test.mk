@@ -67,8 +67,8 @@ TOP_ARGS_stress := +stress
 TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
-# exact region fills, profiles interleaved, a full region churned, reset inside a packet and a
-# random four-profile soak
+# exact region fills, profiles interleaved, a full region churned, reset inside a packet or a move
+# chain, and a random four-profile soak
 REVIEW_CASES := exact_fill interleave full_churn reset_packet profile_soak
 TOP_CASES += $(REVIEW_CASES)
 TOP_TESTS += $(addprefix top_,$(REVIEW_CASES))
