@@ -152,6 +152,23 @@ high.
        outstanding while an insert moves up to 56 blocks and a delete runs.
        Then reset during a stall that holds 15 lookups, 300 cycles after the
        header of an insert that moves seven blocks.
+   * - ``exact_fill``
+     - One rule that fills a whole region of 1,024, 4,096 and 3,072 entries,
+       budgets met exactly, and expansions past 16,383 entries refused with
+       FULL
+   * - ``interleave``
+     - Profile writes two to seven cycles before a header and in the cycle
+       the write takes effect, after a refused header and a refused
+       completion, and to other profiles
+   * - ``full_churn``
+     - A region refilled to exactly no free entry 62 times, with inserts
+       refused FULL by one entry
+   * - ``reset_packet``
+     - Reset in the middle of a command packet and during an insert's move
+       chain
+   * - ``profile_soak``
+     - Commands of all four profiles in progress at once, random layouts in
+       every mode, and profile writes racing other profiles' commands
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
