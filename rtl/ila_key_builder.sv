@@ -16,41 +16,41 @@ module ila_key_builder
     output logic [    TAG_W-1:0] search_tag_o
 );
 
-  localparam int unsigned EncTotal = NUM_RANGES * ENC_WORDS;
+  localparam int unsigned EncodedWords = NUM_RANGES * ENC_WORDS;
 
   typedef logic [KEY_WORDS-1:0][SEL_W-1:0] key_sel_t;
   typedef logic [FV_WORDS-1:0][WORD_W-1:0] fields_t;
-  typedef logic [EncTotal-1:0][WORD_W-1:0] enc_words_t;
+  typedef logic [EncodedWords-1:0][WORD_W-1:0] encoded_words_t;
 
   // the budget is a command setting and takes no part in a lookup
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   profile_t profile;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   fields_t fields;
   logic [NUM_BANKS-1:0] bank_enable;
   logic [NUM_RANGES-1:0][RANGE_W-1:0] range_value;
   mode_e [NUM_RANGES-1:0] range_mode;
 
-  logic s1_valid_q;
-  fields_t s1_fields_q;
-  logic [TAG_W-1:0] s1_tag_q;
-  key_sel_t s1_key_sel_q;
-  logic [NUM_BANKS-1:0] s1_bank_enable_q;
-  logic [NUM_RANGES-1:0][RANGE_W-1:0] s1_range_value_q;
-  mode_e [NUM_RANGES-1:0] s1_range_mode_q;
+  logic stage1_valid_q;
+  fields_t stage1_fields_q;
+  logic [TAG_W-1:0] stage1_tag_q;
+  key_sel_t stage1_key_sel_q;
+  logic [NUM_BANKS-1:0] stage1_bank_enable_q;
+  logic [NUM_RANGES-1:0][RANGE_W-1:0] stage1_range_value_q;
+  mode_e [NUM_RANGES-1:0] stage1_range_mode_q;
 
   logic [NUM_RANGES-1:0][ENC_W-1:0] range_code;
 
-  logic s2_valid_q;
-  fields_t s2_fields_q;
-  logic [TAG_W-1:0] s2_tag_q;
-  key_sel_t s2_key_sel_q;
-  logic [NUM_BANKS-1:0] s2_bank_enable_q;
-  enc_words_t s2_enc_q;
+  logic stage2_valid_q;
+  fields_t stage2_fields_q;
+  logic [TAG_W-1:0] stage2_tag_q;
+  key_sel_t stage2_key_sel_q;
+  logic [NUM_BANKS-1:0] stage2_bank_enable_q;
+  encoded_words_t stage2_encoded_q;
 
   logic [KEY_WORDS-1:0][WORD_W-1:0] key;
 
-  // stage 1, profile sample and range sources
+  // stage 1, profile and range sources
   assign profile = profiles_i[lookup_i.profile];
   assign fields  = lookup_i.fields;
 
@@ -71,24 +71,24 @@ module ila_key_builder
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
       search_valid_o <= 1'b0;
     end else begin
-      s1_valid_q <= lookup_valid_i;
-      s2_valid_q <= s1_valid_q;
-      search_valid_o <= s2_valid_q;
+      stage1_valid_q <= lookup_valid_i;
+      stage2_valid_q <= stage1_valid_q;
+      search_valid_o <= stage2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lookup_valid_i) begin
-      s1_fields_q <= fields;
-      s1_tag_q <= lookup_i.tag;
-      s1_key_sel_q <= profile.key_sel;
-      s1_bank_enable_q <= bank_enable;
-      s1_range_value_q <= range_value;
-      s1_range_mode_q <= range_mode;
+      stage1_fields_q <= fields;
+      stage1_tag_q <= lookup_i.tag;
+      stage1_key_sel_q <= profile.key_sel;
+      stage1_bank_enable_q <= bank_enable;
+      stage1_range_value_q <= range_value;
+      stage1_range_mode_q <= range_mode;
     end
   end
 
@@ -97,19 +97,19 @@ module ila_key_builder
     ila_range_encoder #(
         .RangeW(RANGE_W)
     ) u_range_encoder (
-        .value_i(s1_range_value_q[field]),
-        .mode_i (s1_range_mode_q[field]),
+        .value_i(stage1_range_value_q[field]),
+        .mode_i (stage1_range_mode_q[field]),
         .code_o (range_code[field])
     );
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_fields_q <= s1_fields_q;
-      s2_tag_q <= s1_tag_q;
-      s2_key_sel_q <= s1_key_sel_q;
-      s2_bank_enable_q <= s1_bank_enable_q;
-      s2_enc_q <= enc_words_t'(range_code);
+    if (stage1_valid_q) begin
+      stage2_fields_q <= stage1_fields_q;
+      stage2_tag_q <= stage1_tag_q;
+      stage2_key_sel_q <= stage1_key_sel_q;
+      stage2_bank_enable_q <= stage1_bank_enable_q;
+      stage2_encoded_q <= encoded_words_t'(range_code);
     end
   end
 
@@ -117,28 +117,28 @@ module ila_key_builder
   always_comb begin
     for (int unsigned word = 0; word < KEY_WORDS; word++) begin
       logic [SEL_W-1:0] select;
-      select = s2_key_sel_q[word];
+      select = stage2_key_sel_q[word];
       key[word] = '0;
       if (select < SEL_W'(FV_WORDS)) begin
-        key[word] = s2_fields_q[select[FV_SEL_W-1:0]];
-      end else if (select < SEL_ENC_BASE + SEL_W'(EncTotal)) begin
-        key[word] = s2_enc_q[select-SEL_ENC_BASE];
+        key[word] = stage2_fields_q[select[FV_SEL_W-1:0]];
+      end else if (select < SEL_ENC_BASE + SEL_W'(EncodedWords)) begin
+        key[word] = stage2_encoded_q[select-SEL_ENC_BASE];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
+    if (stage2_valid_q) begin
       search_key_o <= key;
-      search_bank_enable_o <= s2_bank_enable_q;
-      search_tag_o <= s2_tag_q;
+      search_bank_enable_o <= stage2_bank_enable_q;
+      search_tag_o <= stage2_tag_q;
     end
   end
 
   // checks
-  `ILA_ASSERT_KNOWN(SearchValidKnown_A, search_valid_o, clk_i, rst_ni)
-  `ILA_ASSERT(SearchKnown_A, search_valid_o |-> !$isunknown({search_bank_enable_o, search_tag_o}),
+  `ILA_ASSERT_KNOWN(a_search_valid_known, search_valid_o, clk_i, rst_ni)
+  `ILA_ASSERT(a_search_known, search_valid_o |-> !$isunknown({search_bank_enable_o, search_tag_o}),
               clk_i, rst_ni)
-  `ILA_ASSERT(LookupKnown_A, lookup_valid_i |-> !$isunknown(lookup_i.profile), clk_i, rst_ni)
+  `ILA_ASSERT(a_lookup_known, lookup_valid_i |-> !$isunknown(lookup_i.profile), clk_i, rst_ni)
 
 endmodule
