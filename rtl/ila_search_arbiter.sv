@@ -39,10 +39,14 @@ module ila_search_arbiter
   localparam int unsigned CommitWindow = 8;
   localparam int unsigned WindowW = $clog2(CommitWindow + 1);
 
-  logic [OutstandingW-1:0] outstanding_d, outstanding_q;
-  logic below_limit_d, below_limit_q;
-  logic [GapW-1:0] gap_d, gap_q;
-  logic [WindowW-1:0] window_d, window_q;
+  logic [OutstandingW-1:0] outstanding_d;
+  logic [OutstandingW-1:0] outstanding_q;
+  logic below_limit_d;
+  logic below_limit_q;
+  logic [GapW-1:0] gap_d;
+  logic [GapW-1:0] gap_q;
+  logic [WindowW-1:0] window_d;
+  logic [WindowW-1:0] window_q;
 
   logic write_take;
   logic lookup_open;
@@ -124,28 +128,28 @@ module ila_search_arbiter
     end
   end
 
-  // a commit change in its acceptance cycle already counts, so a profile write never meets it
+  // a commit is counted from its acceptance cycle to keep a profile write out of that cycle
   assign commit_inflight_o = rst_ni && (commit_valid_i || (window_q != '0));
 
   // checks
   // the disable of a temporal check samples rst_ni, which lint takes for a synchronous reset
-  /* verilator lint_off SYNCASYNCNET */
-  `ILA_ASSERT_KNOWN(LookupReadyKnown_A, lookup_ready_o, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(WriteReadyKnown_A, write_ready_o, clk_i, rst_ni)
-  `ILA_ASSERT_STABLE(LookupHeld_A, lookup_valid_i, lookup_open, lookup_i, clk_i, rst_ni)
-  `ILA_ASSERT_STABLE(WriteHeld_A, write_valid_i, write_take, write_i, clk_i, rst_ni)
-  // the counter is exactly wide enough for the limit, so the check is that it never steps past it
+  // verilator lint_off SYNCASYNCNET
+  `ILA_ASSERT_KNOWN(a_lookup_ready_known, lookup_ready_o, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_write_ready_known, write_ready_o, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_lookup_held, lookup_valid_i, lookup_open, lookup_i, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_write_held, write_valid_i, write_take, write_i, clk_i, rst_ni)
+  // the counter has no headroom above the limit, and this checks that it does not step past it
   `ILA_ASSERT(
-      OutstandingLimit_A,
+      a_outstanding_limit,
       (outstanding_q == OutstandingW'(MaxOutstanding)) |-> !(lookup_take && !result_taken_i),
       clk_i, rst_ni)
-  `ILA_ASSERT(ResultUnderflow_A, result_taken_i |-> outstanding_q != '0, clk_i, rst_ni)
-  `ILA_ASSERT(LimitFlag_A, below_limit_q == (outstanding_q < OutstandingW'(MaxOutstanding)), clk_i,
-              rst_ni)
-  `ILA_ASSERT(SlotExclusive_A, !(slot_lookup_valid_o && slot_write_valid_o), clk_i, rst_ni)
-  `ILA_ASSERT(WriteSpacing_A, write_take |=> !write_take [* (WRITE_SPACING - 1)], clk_i, rst_ni)
-  `ILA_COVER(WriteUnderLookups_C, write_take && lookup_valid_i, clk_i, rst_ni)
-  `ILA_COVER(LimitReached_C, !below_limit_q && lookup_valid_i, clk_i, rst_ni)
-  /* verilator lint_on SYNCASYNCNET */
+  `ILA_ASSERT(a_result_underflow, result_taken_i |-> outstanding_q != '0, clk_i, rst_ni)
+  `ILA_ASSERT(a_limit_flag, below_limit_q == (outstanding_q < OutstandingW'(MaxOutstanding)),
+              clk_i, rst_ni)
+  `ILA_ASSERT(a_slot_exclusive, !(slot_lookup_valid_o && slot_write_valid_o), clk_i, rst_ni)
+  `ILA_ASSERT(a_write_spacing, write_take |=> !write_take [* (WRITE_SPACING - 1)], clk_i, rst_ni)
+  `ILA_COVER(c_write_under_lookups, write_take && lookup_valid_i, clk_i, rst_ni)
+  `ILA_COVER(c_limit_reached, !below_limit_q && lookup_valid_i, clk_i, rst_ni)
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
