@@ -193,15 +193,14 @@ module ila_match_resolver
     end
   end
 
-  // The hit vectors are registered as they leave the macros, so the macro's output delay
-  // only has to reach a flop and the commit gating starts a cycle of its own.
+  // the hits are registered as they leave the macros to give the macro output delay a whole cycle
   always_ff @(posedge clk_i) begin
     hits_q <= hits_i;
   end
 
   assign gated_hits = hits_q & committed_q;
 
-  // cycle 7: lowest hit in every group
+  // cycle 7, lowest hit per group
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       for (int group = 0; group < NumGroups; group++) begin
@@ -213,9 +212,9 @@ module ila_match_resolver
     end
   end
 
-  // cycle 8: lowest group in every bank
-  // Banks outside the lookup's region are dropped here because a macro that is not searched may
-  // hold its last hit vector or return any value.
+  // cycle 8, lowest group per bank
+  // banks outside the lookup's region are dropped here because a macro that is not searched can
+  // hold its last hit vector or return any value
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -229,7 +228,7 @@ module ila_match_resolver
     end
   end
 
-  // cycle 9: lowest bank
+  // cycle 9, lowest bank
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       lowest_t lowest;
@@ -239,7 +238,7 @@ module ila_match_resolver
     end
   end
 
-  // cycle 10: spare stage that places the result in cycle 11
+  // cycle 10, spare stage ahead of the result
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
       result_hit_o   <= entry_hit_q;
@@ -268,6 +267,7 @@ module ila_match_resolver
     return region[bank];
   endfunction
 
+  // checks
   `ILA_ASSERT_KNOWN(a_lookup_valid_known, lookup_valid_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_commit_valid_known, commit_valid_i, clk_i, rst_ni)
   `ILA_ASSERT(a_tag_known, !lookup_valid_i || !$isunknown(lookup_tag_i), clk_i, rst_ni)
