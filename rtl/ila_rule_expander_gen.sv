@@ -22,8 +22,8 @@ module ila_rule_expander_gen
   localparam int unsigned LevelW = $clog2(RangeW);
   localparam int unsigned SumW = RangeW + 2;
 
-  // A node's values are kept left-aligned, so its top chunk is always in the top bits and a
-  // child takes the tail shifted up by one chunk.
+  // node values are kept left-aligned to hold the top chunk in the top bits, and a child takes
+  // the tail shifted up by one chunk
   typedef logic [RangeW-1:0] value_t;
   typedef logic [CHUNK_VALUE_W-1:0] chunk_t;
 
@@ -57,8 +57,8 @@ module ila_rule_expander_gen
 
   // classification of the top node, registered ahead of the plan
   typedef struct packed {
-    chunk_t ms;
-    chunk_t me;
+    chunk_t start_chunk;
+    chunk_t end_chunk;
     logic   last;
     logic   start_zero;
     logic   end_full;
@@ -75,10 +75,14 @@ module ila_rule_expander_gen
     value_t end_count;
   } class_t;
 
-  gen_state_e state_q, state_d;
-  logic [LevelW-1:0] level_q, level_d;
-  node_t top_q, top_d;
-  class_t class_q, class_d;
+  gen_state_e state_q;
+  gen_state_e state_d;
+  logic [LevelW-1:0] level_q;
+  logic [LevelW-1:0] level_d;
+  node_t top_q;
+  node_t top_d;
+  class_t class_q;
+  class_t class_d;
   plan_data_t [RangeW-1:0] plan_q;
   logic [RangeW-1:0] leaf_pending_q;
   logic [RangeW-1:0] child_pending_q;
@@ -86,7 +90,8 @@ module ila_rule_expander_gen
   logic plan_we;
   logic [RangeW-1:0] leaf_pending_clear;
   logic [RangeW-1:0] child_pending_clear;
-  value_t prefix_lo_q, prefix_hi_q;
+  value_t prefix_lo_q;
+  value_t prefix_hi_q;
   logic prefix_we;
   interval_t prefix_write;
   logic string_valid_q;
@@ -174,8 +179,8 @@ module ila_rule_expander_gen
     ones_level = ~top_mask & ~low_mask;
     child_unit = next_level(unit, chunk_i);
 
-    class_d.ms = top_chunk(top_q.lo, chunk_i);
-    class_d.me = top_chunk(top_q.hi, chunk_i);
+    class_d.start_chunk = top_chunk(top_q.lo, chunk_i);
+    class_d.end_chunk = top_chunk(top_q.hi, chunk_i);
     class_d.last = (level_q == last_level);
     class_d.start_zero = (start_tail_level == '0);
     class_d.end_full = (end_tail_level == ones_level);
@@ -225,31 +230,31 @@ module ila_rule_expander_gen
   endfunction
 
   always_comb begin
-    chunk_t ms;
-    chunk_t me;
-    chunk_t ms_next;
-    chunk_t me_prev;
+    chunk_t start_chunk;
+    chunk_t end_chunk;
+    chunk_t above_start;
+    chunk_t below_end;
     logic   middle_exists;
     logic   odd;
     chunk_t inner_lo;
     chunk_t inner_hi;
 
-    ms = class_q.ms;
-    me = class_q.me;
-    ms_next = ms + chunk_t'(1);
-    me_prev = me - chunk_t'(1);
-    middle_exists = (me > ms_next);
-    odd = ms[0] ^ me[0];
-    inner_lo = class_q.start_zero ? ms : ms_next;
-    inner_hi = class_q.end_full ? me : me_prev;
+    start_chunk = class_q.start_chunk;
+    end_chunk = class_q.end_chunk;
+    above_start = start_chunk + chunk_t'(1);
+    below_end = end_chunk - chunk_t'(1);
+    middle_exists = (end_chunk > above_start);
+    odd = start_chunk[0] ^ end_chunk[0];
+    inner_lo = class_q.start_zero ? start_chunk : above_start;
+    inner_hi = class_q.end_full ? end_chunk : below_end;
 
     plan_has_first = 1'b0;
     plan_has_leaf = 1'b0;
     plan_has_second = 1'b0;
     plan_retype = 1'b0;
-    plan_leaf = '{lo: ms, hi: me};
-    plan_first = '{lo: ms, hi: ms};
-    plan_second = '{lo: me, hi: me};
+    plan_leaf = '{lo: start_chunk, hi: end_chunk};
+    plan_first = '{lo: start_chunk, hi: start_chunk};
+    plan_second = '{lo: end_chunk, hi: end_chunk};
     plan_first_node = make_node(top_q.kind, 1'b0, 1'b0, class_q.start_tail, class_q.end_tail);
     plan_second_node = make_node(top_q.kind, 1'b0, 1'b0, '0, class_q.end_tail);
 
@@ -257,7 +262,7 @@ module ila_rule_expander_gen
       NODE_D: begin
         if (class_q.last) begin
           plan_has_leaf = 1'b1;
-        end else if (ms == me) begin
+        end else if (start_chunk == end_chunk) begin
           plan_has_first = 1'b1;
         end else begin
           plan_has_first = !class_q.start_zero;
@@ -275,55 +280,57 @@ module ila_rule_expander_gen
           plan_retype = 1'b1;
         end else if (class_q.last) begin
           plan_has_leaf = 1'b1;
-          plan_leaf = '{lo: '0, hi: me};
-        end else if (ms == me) begin
+          plan_leaf = '{lo: '0, hi: end_chunk};
+        end else if (start_chunk == end_chunk) begin
           plan_has_first = 1'b1;
-          plan_first = '{lo: me, hi: me};
-          plan_first_node = make_node(NODE_B, 1'b0, me[0], class_q.start_tail, class_q.end_tail);
+          plan_first = '{lo: end_chunk, hi: end_chunk};
+          plan_first_node =
+              make_node(NODE_B, 1'b0, end_chunk[0], class_q.start_tail, class_q.end_tail);
         end else if (class_q.partial_fits) begin
           plan_has_first = 1'b1;
-          plan_first = '{lo: '0, hi: me};
-          plan_first_node = make_node(NODE_G, 1'b0, me[0], '0, class_q.end_tail);
+          plan_first = '{lo: '0, hi: end_chunk};
+          plan_first_node = make_node(NODE_G, 1'b0, end_chunk[0], '0, class_q.end_tail);
         end else begin
           plan_retype = 1'b1;
         end
       end
 
       default: begin
-        plan_first_node.flip  = ms[0];
-        plan_second_node.flip = me[0];
+        plan_first_node.flip  = start_chunk[0];
+        plan_second_node.flip = end_chunk[0];
         if (class_q.last) begin
           plan_has_leaf = 1'b1;
-        end else if (ms == me) begin
+        end else if (start_chunk == end_chunk) begin
           plan_has_first = 1'b1;
         end else if (class_q.start_zero && class_q.end_full) begin
           plan_has_leaf = 1'b1;
         end else if (class_q.start_zero) begin
           plan_has_leaf = 1'b1;
-          plan_leaf = '{lo: ms, hi: me_prev};
+          plan_leaf = '{lo: start_chunk, hi: below_end};
           plan_has_second = 1'b1;
         end else if (class_q.end_full) begin
           plan_has_first = 1'b1;
           plan_first_node.hi = class_q.tail_ones;
           plan_has_leaf = 1'b1;
-          plan_leaf = '{lo: ms_next, hi: me};
+          plan_leaf = '{lo: above_start, hi: end_chunk};
         end else begin
           plan_has_first = 1'b1;
           plan_first_node.hi = class_q.tail_ones;
           plan_has_leaf = middle_exists;
-          plan_leaf = '{lo: ms_next, hi: me_prev};
+          plan_leaf = '{lo: above_start, hi: below_end};
           plan_has_second = 1'b1;
           if (odd && class_q.start_fits_end) begin
-            plan_first = '{lo: ms, hi: me};
+            plan_first = '{lo: start_chunk, hi: end_chunk};
             plan_second_node =
-                make_node(NODE_B, 1'b0, me[0], class_q.start_count, class_q.end_tail);
+                make_node(NODE_B, 1'b0, end_chunk[0], class_q.start_count, class_q.end_tail);
           end else if (odd) begin
-            plan_first_node = make_node(NODE_B, 1'b1, ms[0], class_q.end_count, class_q.mirror_end);
-            plan_second = '{lo: ms, hi: me};
+            plan_first_node =
+                make_node(NODE_B, 1'b1, start_chunk[0], class_q.end_count, class_q.mirror_end);
+            plan_second = '{lo: start_chunk, hi: end_chunk};
           end else if (class_q.ends_meet) begin
             plan_has_leaf = 1'b0;
-            plan_first = '{lo: ms, hi: me_prev};
-            plan_second = '{lo: ms_next, hi: me};
+            plan_first = '{lo: start_chunk, hi: below_end};
+            plan_second = '{lo: above_start, hi: end_chunk};
           end
         end
       end
@@ -349,6 +356,7 @@ module ila_rule_expander_gen
   plan_t top_plan;
 
   assign level_flip = top_q.flip ^ top_q.mirror;
+
   always_comb begin
     top_plan.leaf_pending = leaf_pending_q[level_q];
     top_plan.child_pending = child_pending_q[level_q];
@@ -510,14 +518,15 @@ module ila_rule_expander_gen
   assign string_valid_o = string_valid_q;
   assign string_o = string_q;
 
-  `ILA_ASSERT_KNOWN(GenStateKnown, state_q, clk_i, rst_ni)
-  `ILA_ASSERT(GenLevelInRange, busy_o |-> level_q <= last_level, clk_i, rst_ni)
-  `ILA_ASSERT(GenNoStartWhileBusy, busy_o |-> !start_i, clk_i, rst_ni)
-  `ILA_ASSERT(GenActHasWork, state_q == GEN_ACT |-> pending[level_q], clk_i, rst_ni)
+  // checks
+  `ILA_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
+  `ILA_ASSERT(a_level_in_range, busy_o |-> level_q <= last_level, clk_i, rst_ni)
+  `ILA_ASSERT(a_no_start_while_busy, busy_o |-> !start_i, clk_i, rst_ni)
+  `ILA_ASSERT(a_act_has_work, state_q == GEN_ACT |-> pending[level_q], clk_i, rst_ni)
   `ILA_ASSERT(
-      GenPushBelowLast,
+      a_push_below_last,
       (state_q != GEN_IDLE) && (state_d == GEN_CLASSIFY) && (level_d != level_q) |-> level_q < last_level,
       clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(GenStringKnown, string_valid_o ? string_o : '0, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_string_known, string_valid_o ? string_o : '0, clk_i, rst_ni)
 
 endmodule
