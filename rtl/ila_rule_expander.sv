@@ -299,13 +299,14 @@ module ila_rule_expander
 
   ila_rule_expander_buffer #(
       .RangeW(RangeW),
-      .IndexW(IndexW)
+      .IndexW(IndexW),
+      .Banks (Banks)
   ) u_buffer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (gen_string_valid && (32'(strings_q) < Strings)),
       .write_bank_i  (count_bank_q),
-      .write_field_i (2'(field_q)),
+      .write_field_i (FIELD_SEL_W'(field_q)),
       .write_index_i (IndexW'(strings_q)),
       .write_string_i(gen_string),
       .read_bank_i   (head_bank_q),
@@ -464,13 +465,14 @@ module ila_rule_expander
   end
 `endif
 
+  // checks
   `ILA_ASSERT_KNOWN(a_count_state_known, count_state_q, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_header_valid_known, hdr_valid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_accept_known, hdr_fire && hdr_holds_q ? hdr_accept_i : 1'b0, clk_i, rst_ni)
   // the sampled-value check reads the reset as a synchronous disable
-  /* verilator lint_off SYNCASYNCNET */
+  // verilator lint_off SYNCASYNCNET
   `ILA_ASSERT_STABLE(a_header_stable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
-  /* verilator lint_on SYNCASYNCNET */
+  // verilator lint_on SYNCASYNCNET
   `ILA_ASSERT(a_one_header_per_command,
               32'(open_q) == 32'(count_state_q != COUNT_IDLE) + 32'(hdr_valid_q), clk_i, rst_ni)
   `ILA_ASSERT(a_bank_owners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
