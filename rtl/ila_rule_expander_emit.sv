@@ -24,6 +24,9 @@ module ila_rule_expander_emit
     output logic                                           done_o
 );
 
+  localparam int unsigned Fence2W = 3;
+  localparam int unsigned Fence4W = 15;
+
   typedef logic [NUM_RANGES-1:0][2*RangeW-1:0] strings_t;
 
   logic running_q;
@@ -104,18 +107,18 @@ module ila_rule_expander_emit
     care = '0;
     unique case (chunk)
       CHUNK_2: begin
-        for (int unsigned r = 0; r < RangeW / 2; r++) begin
-          for (int unsigned i = 0; i < 3; i++) begin
-            value[3*r+i] = i < 32'(lo[2*r+:2]);
-            care[3*r+i]  = (i < 32'(lo[2*r+:2])) || (i >= 32'(hi[2*r+:2]));
+        for (int unsigned pair = 0; pair < RangeW / 2; pair++) begin
+          for (int unsigned i = 0; i < Fence2W; i++) begin
+            value[Fence2W*pair+i] = i < 32'(lo[2*pair+:2]);
+            care[Fence2W*pair+i]  = (i < 32'(lo[2*pair+:2])) || (i >= 32'(hi[2*pair+:2]));
           end
         end
       end
       CHUNK_4: begin
-        for (int unsigned r = 0; r < RangeW / 4; r++) begin
-          for (int unsigned i = 0; i < 15; i++) begin
-            value[15*r+i] = i < 32'(lo[4*r+:4]);
-            care[15*r+i]  = (i < 32'(lo[4*r+:4])) || (i >= 32'(hi[4*r+:4]));
+        for (int unsigned nibble = 0; nibble < RangeW / 4; nibble++) begin
+          for (int unsigned i = 0; i < Fence4W; i++) begin
+            value[Fence4W*nibble+i] = i < 32'(lo[4*nibble+:4]);
+            care[Fence4W*nibble+i]  = (i < 32'(lo[4*nibble+:4])) || (i >= 32'(hi[4*nibble+:4]));
           end
         end
       end
@@ -166,15 +169,16 @@ module ila_rule_expander_emit
   assign busy_o = running_q || read_valid_q || out_valid_q;
   assign done_o = transfer_last;
 
+  // checks
   // the sampled-value check reads the reset as a synchronous disable
-  /* verilator lint_off SYNCASYNCNET */
-  `ILA_ASSERT_STABLE(EntryStable, entry_valid_o, entry_ready_i, {entry_o, entry_last_o}, clk_i,
+  // verilator lint_off SYNCASYNCNET
+  `ILA_ASSERT_STABLE(a_entry_stable, entry_valid_o, entry_ready_i, {entry_o, entry_last_o}, clk_i,
                      rst_ni)
-  /* verilator lint_on SYNCASYNCNET */
-  `ILA_ASSERT(EmitStartIdle, start_i |-> !busy_o, clk_i, rst_ni)
-  `ILA_ASSERT(EmitCountsNonZero,
+  // verilator lint_on SYNCASYNCNET
+  `ILA_ASSERT(a_start_idle, start_i |-> !busy_o, clk_i, rst_ni)
+  `ILA_ASSERT(a_counts_nonzero,
               start_i |-> (counts_i[0] != '0) && (counts_i[1] != '0) && (counts_i[2] != '0), clk_i,
               rst_ni)
-  `ILA_ASSERT_KNOWN(EntryValidKnown, entry_valid_o, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_entry_valid_known, entry_valid_o, clk_i, rst_ni)
 
 endmodule
