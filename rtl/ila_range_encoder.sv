@@ -1,14 +1,14 @@
 `include "ila_assert.svh"
 
-module ila_range_encoder #(
+module ila_range_encoder
+  import ila_pkg::*;
+#(
     parameter int unsigned RangeW = 16
 ) (
-    input  logic           [  RangeW-1:0] value_i,
-    input  ila_pkg::mode_e                mode_i,
-    output logic           [4*RangeW-1:0] code_o
+    input  logic  [  RangeW-1:0] value_i,
+    input  mode_e                mode_i,
+    output logic  [4*RangeW-1:0] code_o
 );
-
-  import ila_pkg::*;
 
   localparam int unsigned CodeW = 4 * RangeW;
   localparam int unsigned Pairs = RangeW / 2;
