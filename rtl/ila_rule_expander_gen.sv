@@ -115,19 +115,19 @@ module ila_rule_expander_gen
   always_comb begin
     unique case (chunk_i)
       CHUNK_2: begin
-        chunk_max = 4'd3;
+        chunk_max = chunk_t'(3);
         last_level = LevelW'(RangeW / 2 - 1);
         level_shift = level_q << 1;
         top_mask = {2'b11, {(RangeW - 2) {1'b0}}};
       end
       CHUNK_4: begin
-        chunk_max = 4'd15;
+        chunk_max = chunk_t'(15);
         last_level = LevelW'(RangeW / 4 - 1);
         level_shift = level_q << 2;
         top_mask = {4'b1111, {(RangeW - 4) {1'b0}}};
       end
       default: begin
-        chunk_max = 4'd1;
+        chunk_max = chunk_t'(1);
         last_level = LevelW'(RangeW - 1);
         level_shift = level_q;
         top_mask = {1'b1, {(RangeW - 1) {1'b0}}};
