@@ -444,15 +444,18 @@ module ila_rule_expander
 
 `ifndef SYNTHESIS
   // owners of each bank and commands without a header, for the checks below
-  logic [Banks-1:0][2:0] owners;
-  logic [1:0] open_q;
+  localparam int unsigned OwnersW = 3;
+  localparam int unsigned OpenW = 2;
+
+  logic [Banks-1:0][OwnersW-1:0] owners;
+  logic [OpenW-1:0] open_q;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      owners[bank] = 3'(count_holds_q && 32'(count_bank_q) == bank)
-          + 3'(hdr_valid_q && hdr_holds_q && 32'(hdr_bank_q) == bank)
-          + 3'(head_valid_q && 32'(head_bank_q) == bank)
-          + 3'(tail_valid_q && 32'(tail_bank_q) == bank);
+      owners[bank] = OwnersW'(count_holds_q && 32'(count_bank_q) == bank)
+          + OwnersW'(hdr_valid_q && hdr_holds_q && 32'(hdr_bank_q) == bank)
+          + OwnersW'(head_valid_q && 32'(head_bank_q) == bank)
+          + OwnersW'(tail_valid_q && 32'(tail_bank_q) == bank);
     end
   end
 
@@ -460,7 +463,7 @@ module ila_rule_expander
     if (!rst_ni) begin
       open_q <= '0;
     end else begin
-      open_q <= open_q + 2'(cmd_take) - 2'(hdr_fire);
+      open_q <= open_q + OpenW'(cmd_take) - OpenW'(hdr_fire);
     end
   end
 `endif
@@ -475,7 +478,8 @@ module ila_rule_expander
   // verilator lint_on SYNCASYNCNET
   `ILA_ASSERT(a_one_header_per_command,
               32'(open_q) == 32'(count_state_q != COUNT_IDLE) + 32'(hdr_valid_q), clk_i, rst_ni)
-  `ILA_ASSERT(a_bank_owners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
+  `ILA_ASSERT(a_bank_owners,
+              (owners[0] == OwnersW'(held_q[0])) && (owners[1] == OwnersW'(held_q[1])), clk_i,
               rst_ni)
   `ILA_ASSERT(a_banks_apart,
               gen_string_valid && emit_busy |-> count_holds_q && count_bank_q != head_bank_q,
