@@ -299,13 +299,14 @@ module ila_rule_expander
 
   ila_rule_expander_buffer #(
       .RangeW(RangeW),
-      .IndexW(IndexW)
+      .IndexW(IndexW),
+      .Banks (Banks)
   ) u_buffer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (gen_string_valid && (32'(strings_q) < Strings)),
       .write_bank_i  (count_bank_q),
-      .write_field_i (2'(field_q)),
+      .write_field_i (FIELD_SEL_W'(field_q)),
       .write_index_i (IndexW'(strings_q)),
       .write_string_i(gen_string),
       .read_bank_i   (head_bank_q),
@@ -443,15 +444,18 @@ module ila_rule_expander
 
 `ifndef SYNTHESIS
   // owners of each bank and commands without a header, for the checks below
-  logic [Banks-1:0][2:0] owners;
-  logic [1:0] open_q;
+  localparam int unsigned OwnersW = 3;
+  localparam int unsigned OpenW = 2;
+
+  logic [Banks-1:0][OwnersW-1:0] owners;
+  logic [OpenW-1:0] open_q;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      owners[bank] = 3'(count_holds_q && 32'(count_bank_q) == bank)
-          + 3'(hdr_valid_q && hdr_holds_q && 32'(hdr_bank_q) == bank)
-          + 3'(head_valid_q && 32'(head_bank_q) == bank)
-          + 3'(tail_valid_q && 32'(tail_bank_q) == bank);
+      owners[bank] = OwnersW'(count_holds_q && 32'(count_bank_q) == bank)
+          + OwnersW'(hdr_valid_q && hdr_holds_q && 32'(hdr_bank_q) == bank)
+          + OwnersW'(head_valid_q && 32'(head_bank_q) == bank)
+          + OwnersW'(tail_valid_q && 32'(tail_bank_q) == bank);
     end
   end
 
@@ -459,21 +463,23 @@ module ila_rule_expander
     if (!rst_ni) begin
       open_q <= '0;
     end else begin
-      open_q <= open_q + 2'(cmd_take) - 2'(hdr_fire);
+      open_q <= open_q + OpenW'(cmd_take) - OpenW'(hdr_fire);
     end
   end
 `endif
 
+  // checks
   `ILA_ASSERT_KNOWN(a_count_state_known, count_state_q, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_header_valid_known, hdr_valid_o, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_accept_known, hdr_fire && hdr_holds_q ? hdr_accept_i : 1'b0, clk_i, rst_ni)
   // the sampled-value check reads the reset as a synchronous disable
-  /* verilator lint_off SYNCASYNCNET */
+  // verilator lint_off SYNCASYNCNET
   `ILA_ASSERT_STABLE(a_header_stable, hdr_valid_o, hdr_ready_i, hdr_o, clk_i, rst_ni)
-  /* verilator lint_on SYNCASYNCNET */
+  // verilator lint_on SYNCASYNCNET
   `ILA_ASSERT(a_one_header_per_command,
               32'(open_q) == 32'(count_state_q != COUNT_IDLE) + 32'(hdr_valid_q), clk_i, rst_ni)
-  `ILA_ASSERT(a_bank_owners, (owners[0] == 3'(held_q[0])) && (owners[1] == 3'(held_q[1])), clk_i,
+  `ILA_ASSERT(a_bank_owners,
+              (owners[0] == OwnersW'(held_q[0])) && (owners[1] == OwnersW'(held_q[1])), clk_i,
               rst_ni)
   `ILA_ASSERT(a_banks_apart,
               gen_string_valid && emit_busy |-> count_holds_q && count_bank_q != head_bank_q,
