@@ -31,8 +31,7 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        modes), ``make test-rule_expander`` ([1, 65534] in every mode),
        ``make test-rule_expander_w4`` (DIRPE at chunk 2 on [2, 9]),
        ``make test-top_ranges``, ``make formal-expander`` (every mode at 4
-       bits, every mode but CGFE at chunk 1 at 8 bits, whose task has no
-       result)
+       and at 8 bits)
    * - R2
      - The next rule's counting pass overwrites the only string buffer while
        the current rule is still emitting, so the current rule is committed

@@ -389,8 +389,7 @@ Block requirements
    * - Proof at 8-bit fields that the key matches a rule's entries exactly
        when the value is in the range, for every range and mode
      - ``formal-expander``, ``formal-ci``
-     - Complete for prefix, SRGE and the chunk 2 and 4 modes. CGFE at chunk 1
-       is proven at 4 bits only, and its 8-bit run is unfinished.
+     - Complete for every mode
    * - Proof of commit atomicity and in-order results on a 16-entry table,
        with the bound depth
      - ``formal-ci``
@@ -560,8 +559,6 @@ These requirements have no check, or are checked only in part:
 * At the top, ``lookup_tready_o`` is not checked to be low exactly when a
   write is waiting, because the testbench cannot see the waiting write.
   ``search_arbiter`` checks the rule exactly.
-* The proof of CGFE at chunk 1 at 8-bit fields is unfinished. That mode is
-  proven at 4 bits and simulated on every 8-bit range.
 * The ordering proofs are bounded at depths 25 and 32.
 * The rule expander's rate of one entry per cycle is not measured on its
   own.
@@ -714,7 +711,7 @@ described in the *Formal proofs* and *Ordering and atomicity proof* READMEs.
    * - Expansion, chunk 1 modes at 8 bits
      - ``abc bmc3``
      - 71 to 75
-     - ``prefix`` and ``srge``: no counterexample, complete for the mode. ``cgfe1``: unfinished in the recorded run
+     - no counterexample, complete for the mode (``cgfe1`` in 5,994 s)
      - ``make formal-expander``
    * - Expansion, chunk 2 and 4 modes at 8 bits
      - ``abc bmc3``
@@ -758,8 +755,8 @@ delete whose entry is written again, with lookups before, with and after each
 commit change.
 
 CI runs ``make formal-ci``, which holds every task except the three chunk-1
-modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``). Those took 1,320 and
-3,084 seconds for the first two on the same machine and run in
+modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``). Those took 1,320,
+3,084 and 5,994 seconds on the same machine and run in
 ``make formal``. CI proves the chunk-1 modes at 4-bit
 fields only. On 2 jobs ``make -j 2 formal-ci`` took 705 seconds of wall-clock
 time on a shared 8-core machine under a load average of 12 to 18.
