@@ -236,19 +236,27 @@ models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
 and the RAM model starts with X contents. It asserts reset before the first
 clock edge and checks that every ready and valid output is low in reset and
 known in every cycle after it. It then plays a case that `dv/gls/gls_case.py`
-writes from the reference model, in which register accesses, commands and
-lookups never share a window, and compares every register read and response,
-every completion and every result with the model, and the latency of every
-lookup with the specification's 14 cycles. The TCAM model starts with random
-contents. The run takes about nine minutes, so it is kept outside CI.
-`make gls-rtl` runs the same testbench and case on the RTL in Verilator.
-Icarus does not evaluate the concurrent assertions of the TCAM model, only its
-known-value checks.
+writes from the reference model. Inserts, deletes and lookups first run in
+separate windows. The result port is then held not ready for runs of 1 to 30
+cycles, so 15 lookups become outstanding. Next, eight inserts and deletes run
+while lookups on the rules they change are in flight. Last, reset is asserted
+with lookups and an insert in flight, and the block is set up again. Every
+register response, completion and result is compared with the model. A lookup
+in flight during a command may return any result that the model allows
+between the last completion offered and the last header taken at its
+acceptance, and results must follow the command order. The testbench also
+checks the result timing of the specification, that `lookup_tready_o` is low
+at 15 outstanding lookups and otherwise only for entry writes at least 16
+cycles apart, and that a held result or completion does not change. The TCAM
+model starts with random contents. The netlist run takes about 20 minutes, so
+it is kept outside CI. `make gls-rtl` runs the same testbench and case on the
+RTL in Verilator in under a minute, and CI runs it. Icarus does not evaluate
+the concurrent assertions of the TCAM model, only its known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
-| `ila_top` netlist of `make synth`, 382,386 cells, 96 RAM macros and 8 TCAM models | 300 lookups, 14 commands, 26 register accesses, 1,494 cycles | pass, every control output known from reset on | 1 min to compile, 8.1 min to run | `make synth`, then `make gls` |
-| `ila_top` RTL in Verilator | 300 lookups, 14 commands, 26 register accesses, 1,494 cycles | pass | 1.5 min with the build | `make gls-rtl` |
+| `ila_top` netlist of `make synth`, 382,399 cells, 96 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 207 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,288 cycles | pass, every control output known from reset on | 1 min to compile, 19.1 min to run on a loaded machine | `make synth`, then `make gls` |
+| `ila_top` RTL in Verilator | the same case | pass | 50 s with the build | `make gls-rtl` |
 
 ## Known issues
 
@@ -283,10 +291,16 @@ Each line gives the issue and its reason.
   128), because its rule map alone is 89,809 cells at full size and much of
   the rest does not scale with the table. It must be split into its
   submodules for layout, which has not been done.
-- The gate-level check is one case on one seed. Every ready input is held
-  high, and no lookup is in flight while a command changes the table, so
-  backpressure, updates under traffic and a reset in mid-traffic are checked
-  at the RTL only.
+- The gate-level check is one case on one seed, simulated without delays.
+  Register accesses never share a window with lookups or commands, the
+  AXI4-Lite ready inputs are held high, and the completion port is held not
+  ready only once. Of the lookups in flight during a command only two see the
+  new answer before the completion is offered, and none is taken while a move
+  chain is partly committed. Results between two commits of one command, and
+  acceptance in the first cycle after a reset, are checked at the RTL only.
+  The netlist of the `make gls` run was synthesized before a renaming of
+  checks and signals in five units, which was compared with the earlier RTL
+  for a bounded number of cycles only.
 - The full top cannot be laid out as it stands, because the TCAM macro has no
   layout view, so paths between units are timed only by `make synth`. The
   input and output delays in the SDC (20% of the period, 44 ps and 0 ps
@@ -303,9 +317,19 @@ Each line gives the issue and its reason.
   those modes in CI only at 4-bit fields. They run in `make formal`.
 - The three chunk-1 proofs at 8 bits (`make formal-expander-prefix`, `-srge`
   and `-cgfe1`) were run on the expander before a renaming of its checks and
-  signals, and the renamed
-  modules were compared with the earlier ones for a bounded number of cycles
-  only.
+  signals, and the renamed modules were compared with the earlier ones for a
+  bounded number of cycles only.
+- Only the TCAM simulation model gives a bank that is not searched a held or
+  random hit vector (`+tcam_idle=hold` and `random`). The TCAM model of the
+  ordering proof returns zeros when idle, so the proof does not cover the
+  resolver's region masking.
+- A profile write waits while commit changes arrive less than nine cycles
+  apart, as the specification (Profile changes) states. Back-to-back deletes
+  that succeed send one every eight cycles, and 400 of them held a budget
+  write to an idle profile for 3,012 cycles. The wait ends with the deletes.
+- `ila_range_encoder` has no assertion of its own, because it is
+  combinational and has no clock. `make test-range_encoder` checks it on every
+  8-bit value and on sampled 16-bit values.
 - The ordering and atomicity proofs are bounded (32 and 25 cycles), keep two
   key bits free, use fixed profiles and build the table from at most two
   writes before the last checked lookup. The expansion proof covers range
