@@ -145,9 +145,9 @@ about 800 ps slower than estimated before that path fails.
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 382,386 | 373,874 | 96 | 8 | +834.6 | `make synth` |
+| `ila_top` | 382,399 | 373,907 | 96 | 8 | +834.6 | `make synth` |
 
-The run took 23 minutes on four threads of a shared machine. The area
+The run took 56 minutes on two threads of a heavily loaded machine. The area
 includes the 96 RAM macros (3,354 um2 each). The worst path of the top runs
 from the synchronized reset through the update engine's write stage into a
 free-count register of its space tracker, with the reset tree estimate above.
