@@ -131,7 +131,7 @@ SDC of `syn/`. A flat run hands the whole top to ABC as one netlist of about
 431,000 gates, and ABC had not finished it after an hour. Mapped module by
 module, ABC took 11 and 19 minutes in two runs on a shared machine, most of it
 on the largest module, the update engine's rule map (about 181,000 gates), and
-the whole synthesis 17 to 28 minutes at 1.6 GB. The TCAM banks are
+the whole synthesis 17 to 56 minutes at 1.6 GB. The TCAM banks are
 cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
 their search and write pins and out of their hit vectors is timed against the
 macro contract of the design description. The abstract gives no area.
