@@ -1,13 +1,16 @@
-# Macros go in one or two rows of back-to-back pairs, the first row at the bottom of the die and
-# the second at its top. Every pin of fakeram7_2048x39 is on its left edge, so each pair turns
-# its pins outward into a channel that it shares with the next pair.
-set block [ord::get_db_block]
-set microns [$block getDbUnitsPerMicron]
-set die [$block getDieArea]
-set die_width [expr {double([$die dx]) / $microns}]
-set die_height [expr {double([$die dy]) / $microns}]
-set margin 12.0
+# Macros stand in rows of pairs from the bottom of the core up, each pair facing across a
+# channel that holds its address and data registers. Every pin of fakeram7_2048x39 is on its
+# left edge, so the left macro of a pair is mirrored. Pairs stand back to back and rows stand
+# on each other, so no point of a macro is far from a channel where a clock buffer can be placed.
+set channel 10.0
+set back_gap 1.0
+set edge_gap 3.0
 set per_row $::env(MACROS_PER_ROW)
+
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set core_x [ord::dbu_to_microns [$core xMin]]
+set core_y [ord::dbu_to_microns [$core yMin]]
 
 set names {}
 foreach inst [$block getInsts] {
@@ -16,18 +19,21 @@ foreach inst [$block getInsts] {
     set master [$inst getMaster]
   }
 }
-set macro_width [expr {double([$master getWidth]) / $microns}]
-set macro_height [expr {double([$master getHeight]) / $microns}]
-set channel [expr {($die_width - $per_row * $macro_width) / ($per_row / 2 + 1)}]
-set row_y [list $margin [expr {$die_height - $margin - $macro_height}]]
+set width [ord::dbu_to_microns [$master getWidth]]
+set height [ord::dbu_to_microns [$master getHeight]]
 
 set index 0
 foreach name [lsort -dictionary $names] {
   set row [expr {$index / $per_row}]
   set slot [expr {$index % $per_row}]
   set pair [expr {$slot / 2}]
-  set x [expr {$channel + $pair * (2 * $macro_width + $channel) + ($slot % 2) * $macro_width}]
-  set orientation [expr {$slot % 2 ? "MY" : "R0"}]
-  place_macro -macro_name $name -location [list $x [lindex $row_y $row]] -orientation $orientation
+  set x [expr {$core_x + $edge_gap + $pair * (2 * $width + $channel + $back_gap)}]
+  set orientation MY
+  if {$slot % 2} {
+    set x [expr {$x + $width + $channel}]
+    set orientation R0
+  }
+  set y [expr {$core_y + $edge_gap + $row * $height}]
+  place_macro -macro_name $name -location [list $x $y] -orientation $orientation
   incr index
 }

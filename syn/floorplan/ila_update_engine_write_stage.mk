@@ -1,7 +1,12 @@
-# The macro placer did not finish the mirror's 19 macros in 13 minutes, so they are placed in
-# two rows of facing pairs on a die of fixed size.
+# The macro placer did not finish the mirror's 19 macros in 13 minutes, so they are placed by
+# script in two rows of five facing pairs. The die is sized for the macros and kept narrow,
+# because on a die of 400 by 400 um the register clock tree reached 1.27 ns of insertion and
+# every input that goes straight to a flop needed hold buffers for all of it.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 400 400
-export CORE_AREA = 2 2 398 398
+export DIE_AREA = 0 0 266 382
+export CORE_AREA = 1.08 1.08 264.92 380.92
 export MACROS_PER_ROW = 10
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macros.tcl
+
+# no pins beside or below the macros
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-340 -exclude right:0-340
