@@ -1,5 +1,5 @@
-set channel 16.0
-set back_gap 8.0
+set channel 10.0
+set back_gap 1.0
 set edge_gap 3.0
 
 set block [ord::get_db_block]
@@ -20,8 +20,8 @@ foreach inst [$block getInsts] {
 }
 
 # Column 0 is mirrored so its pins face column 1 of the same row across the channel. Rows
-# stand back to back with a gap wide enough to keep a few placement rows between them, so a
-# clock buffer dropped there can still be legalized.
+# stand back to back with no placement rows between them, so no point above a macro is
+# further than half a macro from a channel and a clock buffer dropped there can be legalized.
 foreach row [lsort -integer [dict keys $macros]] {
   foreach column {0 1} {
     set inst [dict get $macros $row $column]
