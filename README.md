@@ -202,33 +202,55 @@ figure that is missing or cannot be parsed.
 Units past about 40,000 cells are laid out smaller. `ila_match_resolver`
 (100,556 cells in the full top) is built with `ILA_LAYOUT_TABLE`, which keeps
 eight banks but gives each 256 entries instead of 1,024, and then synthesizes
-to 26,694 cells. The rule expander is laid out as its three submodules
-(`ila_rule_expander_gen`, `_buffer` and `_emit`, with 6,732, 30,694 and 17,056
-cells in the top), so the 12,073 cells of its top module are not laid out.
-Every other unit except the update engine is laid out whole.
+to about 26,700 cells. The rule expander is laid out as its three submodules
+(`ila_rule_expander_gen`, `_buffer` and `_emit`), so the 12,073 cells of its
+top module are not laid out. The update engine is laid out as the six modules
+it instantiates: the plan stage (with the planner), the order queue, the space
+lists and the neighbour links whole, and the rule map (24,182 cells) and the
+write stage (18,417 cells and 19 RAM macros, with the mover and the entry
+mirror) with `ILA_LAYOUT_TABLE`. Its thin top (about 265 cells) and its rule
+table RAM are not laid out. Every other unit is laid out whole.
 
 Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
 because the lookup and command units have more ports than one layer pair holds
 around a die sized for their cells. Inputs that go straight to a flop need hold
 buffers against the insertion delay of the clock tree, and the resizer is
-allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`).
+allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`). A unit with
+RAM macros places them in rows of facing pairs from its own floorplan file in
+`syn/floorplan/`.
 
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Make target |
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | `make pnr-ila_cmd_if` |
-| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | `make pnr-ila_result_queue` |
-| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | `make pnr-ila_reg_block` |
+| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass |
+| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass |
+| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass |
+| `ila_search_arbiter` | whole | 10,785 | 1,230 | +934.5 | +12.7 | +1,116.0 | +15.7 | 0 | 81 min | pass |
+| `ila_rule_expander_gen` | submodule | 6,673 | 891 | +888.3 | +22.5 | +1,372.2 | +20.2 | 0 | 58 min | pass |
+| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass |
+| `ila_update_engine_plan_stage` | submodule, whole | 7,793 | 907 | +521.2 | +9.6 | +980.6 | +13.8 | 0 | 17 min | pass |
+| `ila_update_engine_order` | submodule, whole | 5,775 | 743 | +994.8 | +15.5 | +1,417.0 | +21.3 | 0 | 24 min | pass |
+| `ila_update_engine_space` | submodule, whole | 5,192 | 610 | +993.3 | +10.9 | +1,439.1 | +18.1 | 0 | 21 min | pass |
+| `ila_action_fetch` | whole, 8 RAM macros | 14,712 | 28,035 with the macros | +322.5 | -9.7 | +1,157.4 | -30.6 | 0 | 49 min | fail, hold |
 
-Cells and area are those after routing, with buffers, tap and tie cells but
-without fillers. Run times are on 3 threads of a shared 8-core machine. Both
-runs were made before the 14-cycle lookup pipeline was merged. The RTL of
-`ila_cmd_if` has not changed since. `ila_result_queue.sv` has changed in two
-lines, and its run was made from the previous config, whose pins sat on M4 and
-M5 only, with the corner figures read from it afterwards by
-`syn/pnr_corners.tcl`. The `ila_reg_block` run was cut at routing when the
-disk of the machine filled and was resumed from its global route, and its RTL
-has not changed since. The other units have not been laid out yet (see the
-known issues).
+Each row is measured by `make pnr-<unit>`. Cells and area are those after
+routing, with buffers, tap and tie cells but without fillers. Run times are on
+two or three threads of a shared 8-core machine, most of the time overloaded.
+The first three rows were laid out before the 14-cycle lookup pipeline was
+merged. The RTL of `ila_cmd_if` and `ila_reg_block` has not changed since.
+`ila_result_queue.sv` has changed in two lines, and its run was made from the
+previous config, whose pins sat on M4 and M5 only, with the corner figures
+read from it afterwards by `syn/pnr_corners.tcl`. The `ila_reg_block` run was
+cut at routing when the disk of the machine filled and was resumed from its
+global route. The search arbiter and the two expander submodules were laid out
+before a renaming of their checks and signals, which was compared with the
+earlier RTL for a bounded number of cycles only.
+
+`ila_action_fetch` is routed with no DRC violation and meets setup, but misses
+hold from the row data registers to the RAM data pins, where the RAM clock
+arrives about 47 ps after the register clock against the RAM's 50 ps hold
+time. CTS does not balance the RAM branch of the clock with the register
+branch, and hold repair leaves these paths. The units that are not in the
+table have no finished layout (see the known issues).
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
