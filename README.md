@@ -301,18 +301,37 @@ Each line gives the issue and its reason.
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
-- `make pnr` has passed on three units only (table above). `ila_search_arbiter`,
-  `ila_key_builder`, `ila_action_fetch`, the reduced `ila_match_resolver` and
-  the three rule expander submodules have not finished a layout yet. The first
-  `ila_search_arbiter` run stopped in CTS when hold repair reached the
-  resizer's buffer limit (1,461 buffers), and with the raised limit it
-  inserted 3,579 hold buffers on 1,340 endpoints, more than its own 4,412
-  cells. Its routed result is not in yet.
-- `ila_update_engine` has no layout. It stays past 40,000 cells at reduced
-  depth (57,475 cells and 22 RAM macros at 256 entries per bank, 45,730 at
-  128), because its rule map alone is 89,809 cells at full size and much of
-  the rest does not scale with the table. It must be split into its
-  submodules for layout, which has not been done.
+- `make pnr` does not pass, so this is not release 1.0. Nine units pass
+  (table above). `ila_action_fetch` misses hold by 9.7 ps (WC) and 30.6 ps
+  (BC) at the RAM data pins after three runs, two of them on its own macro
+  floorplan. These have no finished layout:
+  `ila_key_builder` (35,091 cells, whose detailed routing was stopped once for
+  memory and resumed from its global route), `ila_rule_expander_buffer`
+  (31,065 cells, stopped in detailed routing and resumed from its global
+  route), `ila_update_engine_links` (started last), the reduced
+  `ila_match_resolver` (CTS added 28,764 hold buffers on 2,940 endpoints, 46%
+  more area, and global routing was still removing overflow),
+  `ila_update_engine_map` (its detailed routing was killed by the machine's
+  out-of-memory handler at 9.2 GB, after a global route without overflow and
+  +675 ps of setup slack) and `ila_update_engine_write_stage` (hold repair on a
+  400 um die with a clock insertion delay of up to 1,272 ps started at
+  -1,016 ps on 3,311 endpoints and was stopped at 31,000 buffers; a compact
+  floorplan of facing macro pairs is committed and has not been run).
+- The input minimum delay of the SDC (44 ps) is taken from an ideal clock,
+  while the capturing flops see the unit's propagated clock tree, so hold
+  repair buys back the whole insertion delay on every registered input. In
+  the assembled block both flops sit on one balanced tree, so the budget is
+  pessimistic for hold, and the maximum delay is optimistic for setup by the
+  same amount. The cost grows with the die rather than the logic: 3,496 hold
+  buffers on 1,340 endpoints in the search arbiter (45 um die), 7,085 on 735 in
+  the key builder (99 um, insertion 225 to 322 ps), 3,591 on 372 in the action
+  fetch (691 ps), 28,764 on 2,940 in the reduced resolver and over 31,000 in
+  the update engine's write stage (1,272 ps). The fix is to reference both the
+  minimum and the maximum input delay to the unit's clock tree after CTS. It
+  was not made, so that every unit is laid out on one basis.
+- The top modules of the rule expander (12,073 cells) and of the update
+  engine (about 265 cells and the rule table RAM) are not laid out, because
+  each is laid out as its submodules.
 - The gate-level check is one case on one seed, simulated without delays.
   Register accesses never share a window with lookups or commands, the
   AXI4-Lite ready inputs are held high, and the completion port is held not
