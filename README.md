@@ -9,6 +9,10 @@ expander turns each rule's ranges into the matching ternary entries. Rules are
 inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
+This is not release 1.0. Every feature of the specification is in and no data
+corruption or hang is known, but `make pnr` does not pass on every unit (see
+the known issues).
+
 ```
  lookup AXIS (512b, tag, profile)
         |
@@ -346,8 +350,6 @@ Each line gives the issue and its reason.
   layout view, so paths between units are timed only by `make synth`. The
   input and output delays in the SDC (20% of the period, 44 ps and 0 ps
   minimum) are a budget of the block's own, not one given by an integrator.
-  The low input minimum is what makes every registered input need hold
-  buffers in layout.
 - The TCAM timing abstract gives the macro no area, so the area of the full
   top leaves out the eight TCAM banks.
 - Known-value (X) checks run in no CI flow. Verilator simulates two states,
