@@ -800,10 +800,9 @@ the line, so a row follows its line when code above it moves, and the report
 fails on a row that matches no point.
 
 Every line and branch point of the RTL is covered, and every cover point is
-hit, with 13 points excluded. Two tests failed in the measured run and left
-no data of their failing runs: ``test-ordering``, whose harness stops on the
-``a_write_alone`` check of the action fetch, and one seed of
-``test-update_engine_rate``, whose command rate is a known issue.
+hit, with 13 points excluded. In the measured run 51 tests passed and one
+seed of ``test-update_engine_rate``, whose command rate is a known issue,
+failed and left no data of its failing run.
 
 .. list-table:: Points covered per RTL file, ``make coverage``
    :header-rows: 1
@@ -827,8 +826,8 @@ no data of their failing runs: ``test-ordering``, whose harness stops on the
      - 11/11
      - 12/12
    * - ``ila_match_resolver.sv``
-     - 20/20
-     - 22/22
+     - 23/23
+     - 26/26
    * - ``ila_range_encoder.sv``
      - 8/8
      - 4/4
@@ -887,8 +886,8 @@ no data of their failing runs: ``test-ordering``, whose harness stops on the
      - 16/16
      - 36/36
    * - All
-     - 397/397
-     - 541/541
+     - 400/400
+     - 545/545
 
 ``make coverage`` is the instrumented run of the whole test list followed by
 the report. It prints the same pass and fail count as ``make test`` and can
