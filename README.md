@@ -69,19 +69,21 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on every shipped build and
-the testbenches), `make elab`, `make formal-ci`, `make mutants` and
-`make coverage`. The coverage run is the test run: it builds every unit and
-top-level test once with Verilator line and branch coverage, runs them, prints
-the pass and fail count of `make test`, and then reports the RTL under `rtl/`
-alone. `make test` runs the same tests without coverage. `make formal` (every
-proof, including the long ones), `make synth`, `make pnr` and `make gls` run
-outside CI.
+the testbenches), `make elab`, `make formal-ci`, `make mutants`, `make
+gls-rtl` and `make coverage`. The coverage run is the test run: it builds
+every unit and top-level test once with Verilator line and branch coverage,
+runs them, prints the pass and fail count of `make test`, and then reports the
+RTL under `rtl/` alone. `make test` runs the same tests without coverage.
+`make formal` (every proof, including the long ones), `make synth`, `make pnr`
+and `make gls` run outside CI.
 
-A run of `.ci/run` on a fresh clone with an empty HOME took 1,156 s on an
-8-core machine that was also running other work: lint 3 s, elab 14 s,
-`make formal-ci` 233 s, mutants 506 s and the coverage run 400 s. CI has not
-been timed as a whole on two cores. There `make formal-ci` took 705 s and
-`make coverage` about 20 minutes, each on two jobs of a loaded machine.
+A run of `.ci/run` on a fresh clone with an empty HOME took 1,318 s on an
+8-core machine that was also running three layouts: lint 2 s, elab 17 s,
+`make formal-ci` 311 s, mutants 478 s, `make gls-rtl` 22 s and the coverage
+run 488 s, with 51 tests passing and the one known failing test listed below.
+CI has not been timed as a whole on two cores. There `make formal-ci` took
+705 s and `make coverage` about 20 minutes, each on two jobs of a loaded
+machine.
 
 ## Measured results
 
