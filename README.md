@@ -109,6 +109,16 @@ writes of the placement, 56.8 writes per insert on seed 11 of the engine's
 churn, which needs about 454 cycles per command even at one write every 16
 cycles.
 
+Beside the testbench's own latency check, `ila_top` carries assertions that
+every accepted lookup reaches the result queue exactly 14 cycles later with
+its tag (`a_lookup_latency`, `a_result_tag`), so every top-level test checks
+the pipeline depth inside the block as well as at the ports.
+
+Lookups of one profile never hit a rule of another, even when the TCAM banks
+that are not searched hold their last hit vector or give random bits
+(`make test-top_region_isolation`, `make test-top_region_isolation_random`),
+because the match resolver masks every bank outside the lookup's region.
+
 The top-level churn stress (`make test-top_stress`) aims its lookups at the
 rules that the commands insert, delete and move. Its thresholds and figures
 are in `doc/verification.rst`.
