@@ -247,6 +247,7 @@ RAM macros places them in rows of facing pairs from its own floorplan file in
 | `ila_update_engine_order` | submodule, whole | 5,775 | 743 | +994.8 | +15.5 | +1,417.0 | +21.3 | 0 | 24 min | pass |
 | `ila_update_engine_space` | submodule, whole | 5,192 | 610 | +993.3 | +10.9 | +1,439.1 | +18.1 | 0 | 21 min | pass |
 | `ila_action_fetch` | whole, 8 RAM macros | 14,712 | 28,035 with the macros | +322.5 | -9.7 | +1,157.4 | -30.6 | 0 | 49 min | fail, hold |
+| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 12,003 | 27,745 with the macros | +373.6 | -0.8 | +1,128.8 | -19.6 | 0 | 38 min | fail, hold |
 
 Each row is measured by `make pnr-<unit>`. Cells and area are those after
 routing, with buffers, tap and tie cells but without fillers. Run times are on
@@ -261,8 +262,9 @@ global route. The search arbiter and the two expander submodules were laid out
 before a renaming of their checks and signals, which was compared with the
 earlier RTL for a bounded number of cycles only.
 
-`ila_action_fetch` is routed with no DRC violation and meets setup, but misses
-hold from the row data registers to the RAM data pins, where the RAM clock
+`ila_action_fetch` and `ila_update_engine_links` are routed with no DRC
+violation and meet setup, but miss hold at the RAM input pins. In the action
+fetch the failing paths run from the row data registers to the RAM data pins, where the RAM clock
 arrives about 47 ps after the register clock against the RAM's 50 ps hold
 time. CTS does not balance the RAM branch of the clock with the register
 branch, and hold repair leaves these paths. The units that are not in the
@@ -320,11 +322,14 @@ Each line gives the issue and its reason.
 - `make pnr` does not pass, so this is not release 1.0. Nine units pass
   (table above). `ila_action_fetch` misses hold by 9.7 ps (WC) and 30.6 ps
   (BC) at the RAM data pins after three runs, two of them on its own macro
-  floorplan. These have no finished layout:
+  floorplan, and `ila_update_engine_links` misses hold by 0.8 ps (WC) and
+  19.6 ps (BC) at its RAM input pins after one run, for the same reason: CTS
+  does not balance the RAM clock branch with the register branch. These have
+  no finished layout:
   `ila_key_builder` (35,091 cells, whose detailed routing was stopped once for
   memory and resumed from its global route), `ila_rule_expander_buffer`
   (31,065 cells, stopped in detailed routing and resumed from its global
-  route), `ila_update_engine_links` (started last), the reduced
+  route), the reduced
   `ila_match_resolver` (CTS added 28,764 hold buffers on 2,940 endpoints, 46%
   more area, and global routing was still removing overflow),
   `ila_update_engine_map` (its detailed routing was killed by the machine's
