@@ -327,16 +327,17 @@ Each line gives the issue and its reason.
   does not balance the RAM clock branch with the register branch. These have
   no finished layout:
   `ila_key_builder` (35,091 cells, whose detailed routing was stopped once for
-  memory and resumed from its global route), `ila_rule_expander_buffer`
+  memory and resumed from its global route, and had 12,991 violations left
+  after its first pass when this was written), `ila_rule_expander_buffer`
   (31,065 cells, stopped in detailed routing and resumed from its global
-  route), the reduced
+  route, still in its second pass when this was written), the reduced
   `ila_match_resolver` (CTS added 28,764 hold buffers on 2,940 endpoints, 46%
   more area, and global routing was still removing overflow),
   `ila_update_engine_map` (its detailed routing was killed by the machine's
   out-of-memory handler at 9.2 GB, after a global route without overflow and
   +675 ps of setup slack) and `ila_update_engine_write_stage` (hold repair on a
   400 um die with a clock insertion delay of up to 1,272 ps started at
-  -1,016 ps on 3,311 endpoints and was stopped at 31,000 buffers; a compact
+  -1,016 ps on 3,311 endpoints and was stopped at 31,000 buffers. A compact
   floorplan of facing macro pairs is committed and has not been run).
 - The input minimum delay of the SDC (44 ps) is taken from an ideal clock,
   while the capturing flops see the unit's propagated clock tree, so hold
