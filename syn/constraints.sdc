@@ -1,3 +1,6 @@
+# Clock and port budgets of every unit and of the whole top. Inputs arrive and outputs are
+# captured 20% of the period into the cycle (setup); 44 ps and 0 ps are the hold budgets.
+# In layout, syn/pnr_hold.tcl references these delays to the unit's clock tree once it is built.
 set clk_period 2222
 set input_max [expr {$clk_period * 0.2}]
 set input_min 44

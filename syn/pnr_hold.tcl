@@ -1,9 +1,57 @@
-# Inputs that go straight to a flop need two or three hold buffers each against the insertion
-# delay of the clock tree, more than the resizer's default of 20% of the cells allows on a
-# small unit with wide ports, so the allowance is raised for every timing repair after CTS.
+# Timing repair after the clock tree is built, sourced before CTS and before global route.
+#
+# Port delays are budgets against the flops of the neighbouring units, which hang off the same
+# balanced clock tree as this unit's own. Before the tree exists every clock pin is ideal, so
+# the delays of constraints.sdc are taken from the clock edge itself. Once the tree is built,
+# they are referenced to the clock pin of this unit's earliest-clocked register: an input then
+# launches no earlier than the earliest flop here, instead of a whole insertion delay before
+# every capturing flop, and an output is captured at the same point. Taking the earliest pin
+# keeps the input hold check and the output setup check at their harder side. The budgets
+# themselves (20% of the period for setup, 44 ps and 0 ps for hold) do not change.
+proc ila_reference_port_delays {} {
+  # the budgets, read from the one place that sets them
+  set budgets [interp create]
+  set handle [open $::env(SDC_FILE) r]
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^set (clk_period|input_max|input_min|output_max|output_min) } $line]} {
+      $budgets eval $line
+    }
+  }
+  close $handle
+  foreach name {input_max input_min output_max output_min} {
+    set $name [$budgets eval [list set $name]]
+  }
+  interp delete $budgets
+
+  set reference ""
+  set earliest 0.0
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin arrival_min_rise]
+    if {$reference eq "" || $arrival < $earliest} {
+      set reference $pin
+      set earliest $arrival
+    }
+  }
+  if {$reference eq ""} {
+    error "ila_reference_port_delays: the unit has no register clock pin"
+  }
+  set inputs [all_inputs -no_clocks]
+  set outputs [all_outputs]
+  set_input_delay -max $input_max -clock core_clock -reference_pin $reference $inputs
+  set_input_delay -min $input_min -clock core_clock -reference_pin $reference $inputs
+  set_output_delay -max $output_max -clock core_clock -reference_pin $reference $outputs
+  set_output_delay -min $output_min -clock core_clock -reference_pin $reference $outputs
+  puts [format "port delays referenced to %s, earliest clock arrival %.1f ps" \
+    [get_full_name $reference] $earliest]
+}
+
+# Inputs that go straight to a flop can still need a hold buffer or two against the skew of the
+# tree, more than the resizer's default of 20% of the cells allows on a small unit with wide
+# ports, so the allowance is raised for every timing repair after CTS.
 if {[info procs orfs_repair_timing_helper] eq ""} {
   rename repair_timing_helper orfs_repair_timing_helper
   proc repair_timing_helper {args} {
+    ila_reference_port_delays
     orfs_repair_timing_helper -max_buffer_percent 100 {*}$args
   }
 }
