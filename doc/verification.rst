@@ -237,31 +237,40 @@ it at that version. The test fails when a count is below its threshold.
    * - Count
      - Meaning
      - Threshold
+     - Measured
    * - Distinct actions
      - Different actions among results with hit set. Every inserted rule
        carries its own action.
      - 200
+     - 426
    * - Winner moved in flight
      - Results whose window holds a command that moves the block of the key's
        winner before that command
      - 1,000
+     - 11,205 (3,596 differ from the result before the change)
    * - Winner inserted in flight
      - Results whose window holds an insert of the key's winner after it
      - 200
+     - 12,919 (343 differ)
    * - Winner deleted in flight
      - Results whose window holds a delete of the key's winner before it
      - 200
+     - 3,045 (37 differ)
    * - Between two commit changes
      - Results that equal no whole-version result of their window and match
        only a state inside one command's move chain
      - 1
+     - 278
    * - Misses
      - Results with hit low
      - 5% of results
+     - 17,096 of 62,102 results
 
-A result counts once for each kind of change in its window. Two results that
-both fall inside one command's move chain are accepted in either order,
-because the model does not order the commit changes of one chain.
+The measured counts are those of ``make test-top_stress`` in the instrumented
+run of ``make coverage``, which simulated 290,755 cycles. A result counts once
+for each kind of change in its window. Two results that both fall inside one
+command's move chain are accepted in either order, because the model does not
+order the commit changes of one chain.
 
 Traceability
 ------------

@@ -14,19 +14,54 @@ corruption or hang is known, but `make pnr` does not pass on every unit (see
 the known issues).
 
 ```
- lookup AXIS (512b, tag, profile)
-        |
-        v
- search arbiter --> key builder --> 8 TCAM banks x 1,024 --> match resolver --> action fetch --> result queue --> result AXIS
-   ^      ^        (range encoders)      ^ entry writes       (commit vector,    (8,192 x 64
-   |      |                              |                     priority tree)      SRAM)
-   |      +--------- entry writes and commit changes --------------+
-   |                                                               |
- command AXIS --> command interface --> rule expander --> update engine (maps, rule table, entry mirror)
-                        |                                          |
- completion AXIS <------+------------------------------------------+
- AXI4-Lite <--> register block (profiles, counters, errors)
+ lookup AXIS                                  command AXIS        completion AXIS
+      |                                            |                     ^
+      v                                            v                     |
+ +----------------+   entry writes,      +---------------------------------+
+ | search arbiter |<--commit changes--+  | command interface               |
+ +----------------+--+                |  +---------------------------------+
+      | lookups      |                |       | commands            ^
+      v              |                |       v                     |
+ +----------------+  |                |  +------------------+       |
+ | key builder    |  |                |  | rule expander    |       |
+ | range encoders |  |                |  +------------------+       |
+ +----------------+  |                |       | headers, entries    | completions
+      | key          |                |       v                     |
+      v              |                |  +---------------------------------+
+ +----------------+  |                +--| update engine                   |
+ | 8 TCAM banks   |<-+ entry writes      | plan stage, write stage, order  |
+ | 1,024 x 320    |  |                   | queue, rule map, links, space,  |
+ +----------------+  |                   | rule table and entry mirror     |
+      | hits         |                   +---------------------------------+
+      v              |
+ +----------------+  |
+ | match resolver |<-+ commit changes
+ +----------------+  |
+      | entry        |
+      v              |
+ +----------------+  |
+ | action fetch   |<-+ action writes
+ | 8,192 x 64 RAM |
+ +----------------+
+      | result
+      v
+ +----------------+
+ | result queue   |
+ +----------------+
+      |
+      v
+ result AXIS
+
+ AXI4-Lite <--> register block: profiles to the key builder and the command
+                interface, status and counters from the other units
 ```
+
+Lookups, entry writes and commit changes share one fixed pipeline of 14
+cycles. The search arbiter gives an entry write a slot of its own and lets a
+commit change share the slot of a lookup, and delay lines beside the key
+builder carry both to the TCAM banks, the match resolver and the action fetch,
+so every rule change reaches the table in order with the traffic. The design description is
+`doc/design.rst`.
 
 ## Features
 
@@ -42,9 +77,11 @@ the known issues).
   register port. The C register header is `sw/ila_regs.h`.
 
 The ports, registers, formats and every rule a testbench needs are in
-`doc/interface.rst`. The design review table is `doc/design_review.rst`.
+`doc/interface.rst`. The test plan, the stress thresholds and the coverage
+figures are in `doc/verification.rst`, and the design review table is
+`doc/design_review.rst`.
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -54,10 +91,11 @@ The ports, registers, formats and every rule a testbench needs are in
 | `dv/unit/` | Unit testbenches |
 | `dv/top/` | Top-level testbench |
 | `dv/gls/` | Gate-level testbench and its case generator |
+| `dv/cover/` | Cover points of the test plan, bound into the RTL |
 | `dv/tests/cases/` | Test inputs written by the project |
 | `formal/` | SymbiYosys harnesses |
-| `flow/`, `syn/` | Make fragments, lint waivers, mutation flow, synthesis set-up |
-| `doc/` | Specification and design review |
+| `flow/`, `syn/` | Make fragments, lint waivers, mutation flow, synthesis and layout set-up |
+| `doc/` | Specification, design description, verification plan and design review |
 | `sw/` | C register header |
 
 ## Building and testing
@@ -68,14 +106,40 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on every shipped build and
-the testbenches), `make elab`, `make formal-ci`, `make mutants`, `make
-gls-rtl` and `make coverage`. The coverage run is the test run: it builds
-every unit and top-level test once with Verilator line and branch coverage,
-runs them, prints the pass and fail count of `make test`, and then reports the
-RTL under `rtl/` alone. `make test` runs the same tests without coverage.
-`make formal` (every proof, including the long ones), `make synth`, `make pnr`
-and `make gls` run outside CI.
+It runs `make lint`, `make elab`, `make formal-ci`, `make mutants`,
+`make gls-rtl` and `make coverage`, in that order, and fails if any of them
+fails. The coverage run is the test run: it builds every unit and top-level
+test once with Verilator line and branch coverage, runs them, prints the pass
+and fail count of `make test`, and then reports the RTL under `rtl/` alone.
+`make test` runs the same tests without coverage. `make formal` (every proof,
+including the long ones), `make synth`, `make pnr` and `make gls` run outside
+CI.
+
+| Make target | Runs | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall --lint-only` and slang `-Wextra -Werror` on the product, formal and synthesis builds, and Verilator on the top-level testbench | yes |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
+| `make test` | Every unit and top-level test, each with its pass or fail mark, then the count | through `make coverage` |
+| `make test-<name>` | One test, for example `make test-top_churn_s1` | |
+| `make coverage` | Every test with coverage, then line, branch and cover-point figures of `rtl/` against 90% | yes |
+| `make formal-ci` | The ordering proofs and the expansion proofs except the three chunk-1 modes at 8 bits | yes |
+| `make formal`, `make formal-<group>-<task>` | Every proof, or one task | no |
+| `make mutants` | The deliberate test bugs of `flow/mutants.tsv`, each on a copy of the RTL against its test | yes |
+| `make gls-rtl` | The gate-level testbench and case on the RTL in Verilator | yes |
+| `make synth` | ASAP7 synthesis of `ila_top` (or `SYNTH_DESIGN=<module>`) and timing of the netlist | no |
+| `make gls` | The netlist of `make synth` in Icarus | no |
+| `make pnr`, `make pnr-<unit>` | Layout of every unit, or one, in the OpenROAD flow with the corner check | no |
+
+Every target builds into `build/` unless `BUILD=<folder>` is given. `JOBS`,
+`TEST_JOBS` and `CI_JOBS` set the parallel jobs and default to the number of
+cores (four for `TEST_JOBS`). `make synth`, `make gls` and `make pnr` need
+`FLOW_HOME` to point at the OpenROAD flow scripts. `.ci/run` installs make,
+g++, python3, coreutils, Verilator, Icarus Verilog and Yosys from Debian
+where the machine lacks them, and fails unless slang, the `read_slang`
+frontend of Yosys, SymbiYosys, bitwuzla and `verilator_coverage` are
+installed, because those have no Debian package that fits. The tools used are
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
+and OpenROAD.
 
 A run of `.ci/run` on a fresh clone with an empty HOME took 1,318 s on an
 8-core machine that was also running three layouts: lint 2 s, elab 17 s,
@@ -91,7 +155,7 @@ Each figure names the make target that measured it. Figures from a simulation
 are cycle counts converted at 450 MHz. The measured churn is the workload that
 the specification fixes, on three seeds of 1,000 commands each after the fill.
 
-| Target | Requirement | Measured (worst seed) | Make target |
+| Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9409, 0.9417, 0.9415 | `make test-top_churn_s1` to `_s3` |
 | Lookup latency, key to result | at most 16 cycles | 14 cycles on every result while the result port is ready | every top-level test, `make test-top_churn_s1` to `_s3` |
@@ -100,6 +164,7 @@ the specification fixes, on three seeds of 1,000 commands each after the fill.
 | The same on the update engine's own churn, five seeds of 4,000 commands | at least one million a second | 0.943 million on seed 11 (477.3 cycles per command), 1.07 to 1.27 million on the other four | `make test-update_engine_rate` |
 | CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn_s1` to `_s3` |
 | CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
+| First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows, 62,102 of them aimed at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
 
 The churn spends 16.9 to 17.2 cycles per entry write against the 16 that the
 write-slot spacing allows. The update engine plans the next command while the
@@ -120,12 +185,23 @@ that are not searched hold their last hit vector or give random bits
 because the match resolver masks every bank outside the lookup's region.
 
 The top-level churn stress (`make test-top_stress`) aims its lookups at the
-rules that the commands insert, delete and move. Its thresholds and figures
-are in `doc/verification.rst`.
+rules that the commands insert, delete and move, and counts the results that
+could tell a fault of the update path. Every count passed its threshold in the
+CI run above. The thresholds and the measured counts are in
+`doc/verification.rst`.
 
-Coverage (`make coverage`): every line and branch point of the RTL under
-`rtl/` is hit, and so is every cover point of the test plan. The counting
-method, the exclusions with their reasons and the figures are in
+The checks that the requirements set for the flow itself were measured in the
+CI run above:
+
+| Check | Requirement | Measured | Make target |
+|---|---|---|---|
+| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 400/400 line points, 545/545 branch points, 315/315 cover points, 13 points excluded by 12 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, 1 waived (m039) | `make mutants` |
+| CI run time | about half an hour | 1,318 s | `.ci/run` (`make ci`) |
+| Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +834.6 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
+
+The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
 
 Formal results (`formal/README.rst` gives every task with its engine, depth
@@ -143,11 +219,12 @@ and time):
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
 one on its own, and OpenSTA then times the linked netlist as a whole at the
 slow corner before placement at 2,222 ps (450 MHz), data pins only, with the
-SDC of `syn/`. A flat run hands the whole top to ABC as one netlist of about
-431,000 gates, and ABC had not finished it after an hour. Mapped module by
-module, ABC took 11 and 19 minutes in two runs on a shared machine, most of it
-on the largest module, the update engine's rule map (about 181,000 gates), and
-the whole synthesis 17 to 56 minutes at 1.6 GB. The TCAM banks are
+SDC of `syn/`. A flat run (`make synth SYNTH_HIERARCHICAL=0`) hands the whole
+top to ABC as one netlist of about 431,000 gates, and ABC had not finished it
+after an hour. Mapped module by module, ABC took 11, 19 and 32 minutes in
+three runs on a shared machine, most of it on the largest module, the update
+engine's rule map (about 181,000 gates), and the whole synthesis 17 to 56
+minutes at 1.6 GB. The TCAM banks are
 cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
 their search and write pins and out of their hit vectors is timed against the
 macro contract of the design description. The abstract gives no area.
@@ -170,10 +247,16 @@ free-count register of its space tracker, with the reset tree estimate above.
 The worst path into a TCAM pin has +1,759.5 ps, and the worst from a TCAM hit
 vector to the resolver's hit register +1,649.5 ps.
 
-Units synthesized alone (`make synth SYNTH_DESIGN=<module>`). The rows of the
-action fetch, match resolver, rule expander and update engine come from the
-hierarchical flow on the current RTL, the others from the earlier flat flow
-on RTL that has not changed since:
+Units synthesized alone (`make synth SYNTH_DESIGN=<module>`) are listed below.
+The rows of the action fetch, match resolver, rule expander and update engine
+come from the hierarchical flow, the others from the earlier flat flow. These
+runs were not repeated on the current RTL. The register block and the action
+fetch have not changed since their runs, and the command interface only in
+its formatting. The search arbiter and the result queue have changed with the
+14-cycle pipeline, the match resolver with its region masking, and the search
+arbiter, key builder, match resolver and rule expander with a renaming of
+checks and signals. The full-top run above holds every unit as it is now,
+apart from that renaming.
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
@@ -216,9 +299,9 @@ parasitics, and `syn/pnr_check.py` fails the run on any violation and on any
 figure that is missing or cannot be parsed.
 
 Units past about 40,000 cells are laid out smaller. `ila_match_resolver`
-(100,556 cells in the full top) is built with `ILA_LAYOUT_TABLE`, which keeps
-eight banks but gives each 256 entries instead of 1,024, and then synthesizes
-to about 26,700 cells. The rule expander is laid out as its three submodules
+(100,403 cells in the full top of `make synth`) is built with
+`ILA_LAYOUT_TABLE`, which keeps eight banks but gives each 256 entries instead
+of 1,024, and then synthesizes to about 26,700 cells. The rule expander is laid out as its three submodules
 (`ila_rule_expander_gen`, `_buffer` and `_emit`), so the 12,073 cells of its
 top module are not laid out. The update engine is laid out as the six modules
 it instantiates: the plan stage (with the planner), the order queue, the space
@@ -227,27 +310,41 @@ write stage (18,417 cells and 19 RAM macros, with the mover and the entry
 mirror) with `ILA_LAYOUT_TABLE`. Its thin top (about 265 cells) and its rule
 table RAM are not laid out. Every other unit is laid out whole.
 
+The port delays of `syn/constraints.sdc` are budgets against the registers of
+the neighbouring units, which hang off the same balanced clock tree as the
+unit's own. Before CTS they are taken from the ideal clock edge. At every
+timing repair after CTS, `syn/pnr_hold.tcl` sets them again against the clock
+pin of the unit's earliest-clocked register, with the same budgets, so that a
+registered input no longer needs hold buffers for the whole insertion delay of
+the unit's tree.
+
 Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
 because the lookup and command units have more ports than one layer pair holds
-around a die sized for their cells. Inputs that go straight to a flop need hold
-buffers against the insertion delay of the clock tree, and the resizer is
-allowed up to one buffer per cell for this (`syn/pnr_hold.tcl`). A unit with
+around a die sized for their cells. An input that goes straight to a flop can
+still need a hold buffer or two against the skew of the tree, so the resizer
+is allowed up to one buffer per cell in every repair after CTS. A unit with
 RAM macros places them in rows of facing pairs from its own floorplan file in
 `syn/floorplan/`.
 
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass |
-| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass |
-| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass |
-| `ila_search_arbiter` | whole | 10,785 | 1,230 | +934.5 | +12.7 | +1,116.0 | +15.7 | 0 | 81 min | pass |
-| `ila_rule_expander_gen` | submodule | 6,673 | 891 | +888.3 | +22.5 | +1,372.2 | +20.2 | 0 | 58 min | pass |
-| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass |
-| `ila_update_engine_plan_stage` | submodule, whole | 7,793 | 907 | +521.2 | +9.6 | +980.6 | +13.8 | 0 | 17 min | pass |
-| `ila_update_engine_order` | submodule, whole | 5,775 | 743 | +994.8 | +15.5 | +1,417.0 | +21.3 | 0 | 24 min | pass |
-| `ila_update_engine_space` | submodule, whole | 5,192 | 610 | +993.3 | +10.9 | +1,439.1 | +18.1 | 0 | 21 min | pass |
-| `ila_action_fetch` | whole, 8 RAM macros | 14,712 | 28,035 with the macros | +322.5 | -9.7 | +1,157.4 | -30.6 | 0 | 49 min | fail, hold |
-| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 12,003 | 27,745 with the macros | +373.6 | -0.8 | +1,128.8 | -19.6 | 0 | 38 min | fail, hold |
+Every row of the table below was measured with the earlier SDC, whose input
+minimum delay was taken from the ideal clock in every step of the flow, so hold
+repair bought back the whole insertion delay of the tree on every registered
+input. None of these units has been laid out again with the port delays
+referenced to its clock tree.
+
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result | Port delays from |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass | ideal clock |
+| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass | ideal clock |
+| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass | ideal clock |
+| `ila_search_arbiter` | whole | 10,785 | 1,230 | +934.5 | +12.7 | +1,116.0 | +15.7 | 0 | 81 min | pass | ideal clock |
+| `ila_rule_expander_gen` | submodule | 6,673 | 891 | +888.3 | +22.5 | +1,372.2 | +20.2 | 0 | 58 min | pass | ideal clock |
+| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass | ideal clock |
+| `ila_update_engine_plan_stage` | submodule, whole | 7,793 | 907 | +521.2 | +9.6 | +980.6 | +13.8 | 0 | 17 min | pass | ideal clock |
+| `ila_update_engine_order` | submodule, whole | 5,775 | 743 | +994.8 | +15.5 | +1,417.0 | +21.3 | 0 | 24 min | pass | ideal clock |
+| `ila_update_engine_space` | submodule, whole | 5,192 | 610 | +993.3 | +10.9 | +1,439.1 | +18.1 | 0 | 21 min | pass | ideal clock |
+| `ila_action_fetch` | whole, 8 RAM macros | 14,712 | 28,035 with the macros | +322.5 | -9.7 | +1,157.4 | -30.6 | 0 | 49 min | fail, hold | ideal clock |
+| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 12,003 | 27,745 with the macros | +373.6 | -0.8 | +1,128.8 | -19.6 | 0 | 38 min | fail, hold | ideal clock |
 
 Each row is measured by `make pnr-<unit>`. Cells and area are those after
 routing, with buffers, tap and tie cells but without fillers. Run times are on
@@ -348,9 +445,9 @@ Each line gives the issue and its reason.
   buffers on 1,340 endpoints in the search arbiter (45 um die), 7,085 on 735 in
   the key builder (99 um, insertion 225 to 322 ps), 3,591 on 372 in the action
   fetch (691 ps), 28,764 on 2,940 in the reduced resolver and over 31,000 in
-  the update engine's write stage (1,272 ps). The fix is to reference both the
-  minimum and the maximum input delay to the unit's clock tree after CTS. It
-  was not made, so that every unit is laid out on one basis.
+  the update engine's write stage (1,272 ps). `syn/pnr_hold.tcl` now
+  references the port delays to the unit's clock tree after CTS (see the
+  layout section), and every layout row above predates that change.
 - The top modules of the rule expander (12,073 cells) and of the update
   engine (about 265 cells and the rule table RAM) are not laid out, because
   each is laid out as its submodules.
@@ -428,3 +525,9 @@ Each line gives the issue and its reason.
 - Starting the expander's emission one cycle later is caught by no test. It
   is not a functional fault and shows only in the printed latency figure of
   `make test-rule_expander`.
+- Some requirements are checked only in part: the wrap of the 32-bit
+  counters, because no test reaches 2^32 events, the rule expander's rate of
+  one entry per cycle, which is not measured on its own, and register timing
+  that depends on commit changes the ports do not show, which only
+  `make test-reg_block` checks. The list is under Unchecked requirements in
+  `doc/verification.rst`.
