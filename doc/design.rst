@@ -258,9 +258,9 @@ at the bookkeeping. Reset empties both stages and the order queue.
 
 On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
 on five seeds (``make test-update_engine_rate``), against the minimum of 16
-that the write-slot spacing allows. An insert there costs 43 to 57 entry
-writes, most of them moves, and on one of the seeds this puts the command rate
-below the target of the specification.
+that the write-slot spacing allows. An insert there costs 42.8 to 56.8 entry
+writes on average, most of them moves, and on one of the seeds this puts the
+command rate below the target of the specification.
 
 Commands and registers
 ----------------------

@@ -82,8 +82,8 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        from above still cost 120 to 450 moves per insert, because free
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
-       downward split, which brings an insert to 43 to 57 entry writes on the
-       five seeds of ``make test-update_engine_rate``.
+       downward split, which brings an insert to 42.8 to 56.8 entry writes
+       on average on the five seeds of ``make test-update_engine_rate``.
      - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``
        (a listed known failure, seed 11 misses one million commands a
        second)

@@ -65,6 +65,10 @@ Tests
    * - ``test-reset_sync``
      - Release on the second edge after the input rises, at every phase, with
        short pulses, and assertion between edges
+   * - ``test-expansion``
+     - The expansion proof's harness and its assertions in every mode at 8
+       bits, on 4,000 random ranges and values per mode, the simulation twin
+       of the expansion proof
    * - ``test-ordering``
      - The lookup path on the 16-entry table with random writes and commit
        changes, the simulation twin of the ordering proof
