@@ -8,10 +8,14 @@
 # every capturing flop, and an output is captured at the same point. Taking the earliest pin
 # keeps the input hold check and the output setup check at their harder side. The budgets
 # themselves (20% of the period for setup, 44 ps and 0 ps for hold) do not change.
+
+# The flow clears SDC_FILE after floorplan, so the budgets are read from beside this script.
+set ::ila_budget_file [file join [file dirname [file normalize [info script]]] constraints.sdc]
+
 proc ila_reference_port_delays {} {
   # the budgets, read from the one place that sets them
   set budgets [interp create]
-  set handle [open $::env(SDC_FILE) r]
+  set handle [open $::ila_budget_file r]
   foreach line [split [read $handle] "\n"] {
     if {[regexp {^set (clk_period|input_max|input_min|output_max|output_min) } $line]} {
       $budgets eval $line
