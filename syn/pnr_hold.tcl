@@ -3,11 +3,11 @@
 # Port delays are budgets against the flops of the neighbouring units, which hang off the same
 # balanced clock tree as this unit's own. Before the tree exists every clock pin is ideal, so
 # the delays of constraints.sdc are taken from the clock edge itself. Once the tree is built,
-# they are referenced to the clock pin of this unit's earliest-clocked register: an input then
-# launches no earlier than the earliest flop here, instead of a whole insertion delay before
-# every capturing flop, and an output is captured at the same point. Taking the earliest pin
-# keeps the input hold check and the output setup check at their harder side. The budgets
-# themselves (20% of the period for setup, 44 ps and 0 ps for hold) do not change.
+# they are referenced to the clock pin of this unit's earliest-clocked flop, RAM macros aside
+# because a neighbour launches from a flop. An input then launches no earlier than the earliest
+# flop here, instead of a whole insertion delay before every capturing flop, and an output is
+# captured at the same point. Taking the earliest flop keeps the input hold check and the output
+# setup check at their harder side. The budgets themselves do not change.
 
 # The flow clears SDC_FILE after floorplan, so the budgets are read from beside this script.
 set ::ila_budget_file [file join [file dirname [file normalize [info script]]] constraints.sdc]
@@ -30,6 +30,9 @@ proc ila_reference_port_delays {} {
   set reference ""
   set earliest 0.0
   foreach pin [all_registers -clock_pins] {
+    if {[get_property [get_lib_cells -of_objects [get_cells -of_objects $pin]] is_memory]} {
+      continue
+    }
     set arrival [get_property $pin arrival_min_rise]
     if {$reference eq "" || $arrival < $earliest} {
       set reference $pin
@@ -37,7 +40,7 @@ proc ila_reference_port_delays {} {
     }
   }
   if {$reference eq ""} {
-    error "ila_reference_port_delays: the unit has no register clock pin"
+    error "ila_reference_port_delays: the unit has no flop"
   }
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
