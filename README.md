@@ -314,9 +314,10 @@ The port delays of `syn/constraints.sdc` are budgets against the registers of
 the neighbouring units, which hang off the same balanced clock tree as the
 unit's own. Before CTS they are taken from the ideal clock edge. At every
 timing repair after CTS, `syn/pnr_hold.tcl` sets them again against the clock
-pin of the unit's earliest-clocked register, with the same budgets, so that a
-registered input no longer needs hold buffers for the whole insertion delay of
-the unit's tree.
+pin of the unit's earliest-clocked flop (RAM macros are left out, because a
+neighbour launches from a flop), with the same budgets. A registered input
+then needs hold buffers only for the skew of the tree, not for its whole
+insertion delay.
 
 Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
 because the lookup and command units have more ports than one layer pair holds
