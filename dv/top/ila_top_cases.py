@@ -8,7 +8,8 @@ from ila_model import cases, overlap_cases  # noqa: E402
 from ila_model import device as dev  # noqa: E402
 from ila_model import encodings as enc  # noqa: E402
 from ila_model.__main__ import main  # noqa: E402
-from ila_model.casefile import field_vector  # noqa: E402
+from ila_model.casefile import clone, field_vector  # noqa: E402
+from ila_model.overlap_cases import GROUP_CARE, OverlapScenario, Spec, shaped  # noqa: E402
 from ila_model.cases import Scenario, ctrl_value, encoded, prf, range_register, select_registers  # noqa: E402
 
 SEED_EDGES = 0x5EED0101
@@ -487,8 +488,271 @@ CASES = {
     "stall_update": case_stall_update,
 }
 
+# command overlap hazards, with the lookups aimed at the rules that the commands in flight change
+
+HAZARD_AHEAD = 8
+HAZARD_AFTER = 32
+HAZARD_KEYS = 48
+
+
+class HazardScenario(OverlapScenario):
+    """Commands planned on a copy of the model, then written back to back with focus keys of their own."""
+
+    def __init__(self, title, seed):
+        super().__init__(title, seed)
+        self.steps = []
+
+    def later_add(self, spec, status=dev.ST_OK):
+        self.steps.append(("add", spec, status))
+        return spec
+
+    def later_remove(self, profile, number, status=dev.ST_OK):
+        self.steps.append(("remove", (profile, number), status))
+
+    def later_port(self, kind, cycles):
+        self.steps.append((kind, cycles, None))
+
+    def packed(self, profile, first, last, step, size, start=None, variant=0):
+        """Blocks of one size every step rule numbers over a range."""
+        specs = []
+        number = first + step // 2 if start is None else start
+        while number <= last:
+            specs.append(Spec(profile, number, shaped(size, variant + number)))
+            number += step
+        for spec in specs:
+            self.add(spec)
+        return specs
+
+    def trial(self, spec):
+        """Outcome of an insert on a copy of the model as it stands after the planned steps."""
+        twin = clone(self.writer.device)
+        for kind, item, _ in self.steps:
+            if kind == "add":
+                twin.command(dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], 0,
+                                              item.group << 32, GROUP_CARE))
+            elif kind == "remove":
+                twin.command(dev.delete_beats(*item))
+        outcome = twin.command(dev.insert_beats(spec.profile, spec.number, spec.ranges + [(0, 0)], 0,
+                                                spec.group << 32, GROUP_CARE))
+        return outcome, twin
+
+    def touched_keys(self, twin, before, present, beats, outcome, limit):
+        profile = (beats[0] >> 4) & 3
+        number = (beats[0] >> 8) & 0x1FFF
+        merged = sorted(set(before) | set(twin.order[profile]) | {number})
+        index = merged.index(number)
+        numbers = [number] + sorted(outcome.moved, key=lambda n: abs(n - number))
+        numbers += [merged[i] for i in (index - 1, index + 1) if 0 <= i < len(merged)]
+        keys = []
+        seen = set()
+        for other in numbers:
+            spec = present.get(other)
+            if other == number and beats[0] & 0xF == dev.OP_INSERT:
+                spec = self.pending
+            if spec is None:
+                continue
+            for words in spec.probes(limit):
+                image = (spec.profile, tuple(sorted(words.items())))
+                if image not in seen:
+                    seen.add(image)
+                    keys.append((spec.profile, words))
+        return keys[:HAZARD_KEYS]
+
+    def run(self, limit=4, sweep=True):
+        """Write the planned steps back to back and return the outcomes of the commands."""
+        w = self.writer
+        steps, self.steps = self.steps, []
+        w.sync()
+        twin = clone(w.device)
+
+        # the testbench aims lookups at the command after the last header too, so the run opens with a
+        # refused delete that has no keys, and no lookup of the run before takes a key of this run
+        commands = [item for kind, item, _ in steps if kind in ("add", "remove")]
+        profile = commands[0].profile if isinstance(commands[0], Spec) else commands[0][0]
+        named = {item.number if isinstance(item, Spec) else item[1] for item in commands}
+        low, high = twin.profiles[profile].region
+        absent = next(n for n in range(low, high + 1) if n not in twin.rules and n not in named)
+        steps.insert(0, ("remove", (profile, absent), dev.ST_NOT_FOUND))
+        present = dict(self.specs)
+        plans = []
+        comments = []
+        for kind, item, status in steps:
+            if kind not in ("add", "remove"):
+                plans.append((kind, item, None, None, None))
+                continue
+            if kind == "add":
+                self.pending = item
+                item.action = (0xA7E << 52) | (item.profile << 48) | (item.number << 16) | self.rng.randrange(1 << 16)
+                beats = dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], item.action,
+                                         item.group << 32, GROUP_CARE)
+            else:
+                self.pending = None
+                beats = dev.delete_beats(*item)
+            profile = (beats[0] >> 4) & 3
+            before = list(twin.order[profile])
+            outcome = twin.command(beats)
+            if outcome.status != status:
+                raise AssertionError("command %d of the plan gives %s, the case needs %s" % (
+                    len(plans), dev.STATUS_NAMES[outcome.status], dev.STATUS_NAMES[status]))
+            keys = self.touched_keys(twin, before, present, beats, outcome, limit) if plans else []
+            if outcome.moved:
+                rule = twin.rules[item.number]
+                blocks = ", ".join("%d by %+d" % (n, twin.rules[n].base - outcome.moved[n][0])
+                                   for n in sorted(outcome.moved))
+                comments.append("rule %d at [%d, %d] moves %d entries: %s" % (
+                    item.number, rule.base, rule.end, outcome.moves, blocks))
+            if outcome.status == dev.ST_OK:
+                if kind == "add":
+                    present[item.number] = item
+                else:
+                    present.pop(item[1])
+            plans.append((kind, item, beats, outcome.beat, keys))
+
+        for line in comments:
+            w.comment(line)
+        w.focus()
+        base = w.version
+        commands = [plan for plan in plans if plan[2] is not None]
+        ready = 0
+        outcomes = []
+        for kind, item, beats, expected, _ in plans:
+            if kind == "hold":
+                w.hold(item)
+                continue
+            if kind == "stall":
+                w.stall(item)
+                continue
+            if kind == "idle":
+                w.idle(item)
+                continue
+            while ready < len(commands) and base + ready + 1 - HAZARD_AHEAD <= w.version:
+                for profile, words in commands[ready][4]:
+                    w.focus_key(profile, field_vector(words), base + ready + 1, HAZARD_AFTER)
+                ready += 1
+            if kind == "add":
+                outcome = self.insert(item.profile, item.number, item.ranges, action=item.action,
+                                      value=item.group << 32, care=GROUP_CARE)
+                if outcome.status == dev.ST_OK:
+                    self.specs[item.number] = item
+            else:
+                outcome = self.delete(*item)
+                if outcome.status == dev.ST_OK:
+                    self.specs.pop(item[1])
+            if outcome.beat != expected:
+                raise AssertionError("command %d differs from its plan" % w.version)
+            outcomes.append(outcome)
+        w.focus_keys = []
+        w.sync()
+        if sweep:
+            self.sweep(list(self.specs.values()))
+        return outcomes
+
+
+
+SEED_CHAIN_DELETE = 0x5EED0301
+
+
+def moved_by(outcome, twin, number):
+    return twin.rules[number].base - outcome.moved[number][0]
+
+
+# deletes and new inserts of blocks that a move chain is carrying
+
+def case_chain_delete(seed=SEED_CHAIN_DELETE):
+    s = HazardScenario("deletes of blocks that an insert's move chain carries, nearest, middle and farthest", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1), 2: (2, 2), 3: (3, 3)})
+    s.packed(0, 0, 1023, 40, 30)
+    for number in range(1044, 1500, 40):
+        s.add(Spec(1, number, shaped(30, number)))
+    for number in range(1530, 2048, 30):
+        s.add(Spec(1, number, shaped(30, number)))
+    s.packed(2, 2048, 3071, 32, 30)
+    s.packed(3, 3072, 4095, 32, 24)
+    w.sync()
+
+    w.comment("upward chain of five blocks, then the nearest, the farthest and a middle block deleted")
+    new = Spec(0, 520, shaped(60, 1), group=540)
+    outcome, twin = s.trial(new)
+    if sorted(outcome.moved) != [540, 580, 620, 660, 700] or moved_by(outcome, twin, 700) >= 30:
+        raise AssertionError("rule 520 does not move five blocks up, the last in part")
+    s.later_add(new)
+    s.later_remove(0, 540)
+    s.later_remove(0, 700)
+    s.later_remove(0, 620)
+    s.later_add(Spec(0, 620, shaped(12, 3)))
+    s.later_add(Spec(0, 700, shaped(60, 5)))
+    s.later_add(Spec(0, 540, shaped(30, 7)), dev.ST_OK)
+    s.run()
+
+    w.comment("downward chain, then the block of the previous rule and the farthest block deleted and "
+              "inserted again")
+    new = Spec(1, 1505, shaped(40, 2), group=1484)
+    outcome, twin = s.trial(new)
+    if not outcome.moved or any(moved_by(outcome, twin, n) >= 0 for n in outcome.moved):
+        raise AssertionError("rule 1505 does not move blocks down only")
+    farthest = min(outcome.moved)
+    s.later_add(new)
+    s.later_remove(1, 1484)
+    s.later_remove(1, farthest)
+    s.later_add(Spec(1, 1484, shaped(40, 9), group=1483))
+    s.later_add(Spec(1, farthest, shaped(36, 11)))
+    s.run()
+
+    w.comment("shortfall split over both sides, then one block on each side deleted and replaced")
+    new = Spec(2, 2570, shaped(60, 4), group=2576)
+    outcome, twin = s.trial(new)
+    ups = [n for n in outcome.moved if moved_by(outcome, twin, n) > 0]
+    downs = [n for n in outcome.moved if moved_by(outcome, twin, n) < 0]
+    if not ups or not downs:
+        raise AssertionError("rule 2570 does not move blocks both ways")
+    s.later_add(new)
+    s.later_remove(2, min(ups))
+    s.later_remove(2, max(downs))
+    s.later_add(Spec(2, min(ups), shaped(30, 13)))
+    s.later_add(Spec(2, max(downs), shaped(45, 15)), dev.ST_FULL)
+    s.later_add(Spec(2, max(downs), shaped(30, 15)))
+    s.run()
+
+    w.comment("a second insert whose chain carries the block of the first, which is then deleted")
+    first = Spec(3, 3550, shaped(40, 6), group=3568)
+    second = Spec(3, 3560, shaped(40, 8), group=3550)
+    s.later_add(first)
+    outcome, twin = s.trial(second)
+    if 3550 not in outcome.moved:
+        raise AssertionError("rule 3560 does not move rule 3550")
+    nearest = max(n for n in outcome.moved if n != 3550)
+    s.later_add(second)
+    s.later_remove(3, 3550)
+    s.later_remove(3, nearest)
+    s.later_add(Spec(3, 3550, shaped(8, 5)))
+    s.later_add(Spec(3, nearest, shaped(60, 3)))
+    s.run()
+
+    w.comment("the four chains again at once with the completion port held")
+    s.later_port("hold", 2500)
+    s.later_add(Spec(0, 521, shaped(60, 17), group=540))
+    s.later_remove(0, 540)
+    s.later_add(Spec(1, 1506, shaped(40, 19), group=1484))
+    s.later_remove(1, 1484)
+    s.later_remove(2, 2570)
+    s.later_add(Spec(2, 2571, shaped(60, 21)))
+    s.later_add(Spec(3, 3553, shaped(30, 23)))
+    s.later_remove(3, 3560)
+    s.later_remove(2, 2571)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+HAZARD_CASES = {
+    "hazard_chain_delete": case_chain_delete,
+}
+
 cases.CASES.update(overlap_cases.CASES)
 cases.CASES.update(CASES)
+cases.CASES.update(HAZARD_CASES)
 
 if __name__ == "__main__":
     sys.exit(main())

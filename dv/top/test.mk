@@ -79,6 +79,17 @@ TOP_SEED_full_churn := 43
 TOP_SEED_reset_packet := 44
 TOP_SEED_profile_soak := 45
 
+# command overlap hazards: a chain's blocks deleted, one rule number churned, both sides of a gap, a full
+# region, four profiles under held ports, reset swept over a chain, and a random soak on two seeds, with
+# the lookups aimed at the rules that the commands in flight change
+HAZARD_CASES := hazard_chain_delete
+TOP_CASES += $(HAZARD_CASES)
+TOP_TESTS += $(addprefix top_,$(HAZARD_CASES))
+TESTS += $(addprefix top_,$(HAZARD_CASES))
+$(foreach case,$(HAZARD_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_top_cases.py))
+TOP_SEED_hazard_chain_delete := 51
+TOP_ARGS_hazard_chain_delete := +always_ready
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \
