@@ -746,7 +746,87 @@ def case_chain_delete(seed=SEED_CHAIN_DELETE):
     return s
 
 
+SEED_SAME_RULE = 0x5EED0302
+
+
+# one rule number inserted, deleted and inserted again while the earlier commands are still in flight
+
+def case_same_rule(seed=SEED_SAME_RULE):
+    s = HazardScenario("one rule number inserted and deleted back to back, with and without move chains", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1)})
+    s.packed(0, 0, 1023, 32, 24)
+    s.packed(1, 1024, 2047, 32, 24)
+    w.sync()
+
+    w.comment("an insert with a move chain, its delete, and the number inserted again at once")
+    new = Spec(0, 500, shaped(60, 1), group=528)
+    if not s.trial(new)[0].moved:
+        raise AssertionError("rule 500 moves nothing")
+    s.later_add(new)
+    s.later_remove(0, 500)
+    s.later_add(Spec(0, 500, shaped(12, 3), group=528))
+    s.later_remove(0, 464)
+    s.later_add(Spec(0, 500, shaped(4, 5)), dev.ST_EXISTS)
+    s.later_add(Spec(0, 465, shaped(40, 7), group=496))
+    s.run()
+
+    w.comment("EXISTS and NOT_FOUND decided against the command just before")
+    s.later_add(Spec(0, 700, shaped(30, 9)))
+    s.later_add(Spec(0, 700, shaped(8, 11)), dev.ST_EXISTS)
+    s.later_remove(0, 700)
+    s.later_remove(0, 700, dev.ST_NOT_FOUND)
+    s.later_add(Spec(0, 700, shaped(40, 13), group=720))
+    s.later_remove(0, 700)
+    s.later_add(Spec(0, 700, shaped(1, 15), group=720))
+    s.run()
+
+    w.comment("a present rule deleted and inserted again at once, larger, so that it moves its neighbours")
+    for number, size, group in ((144, 60, 176), (176, 90, 208), (144, 1, 144), (176, 24, 176)):
+        s.later_remove(0, number)
+        s.later_add(Spec(0, number, shaped(size, number + size), group=group))
+    s.run()
+
+    w.comment("insert and delete of one number with a growing distance between their headers")
+    for cycles in (0, 6, 7, 8, 9, 10, 12, 14, 17, 21, 26, 33, 41, 60, 100, 180):
+        s.later_add(Spec(1, 1300, shaped(6, cycles), group=1328))
+        s.later_port("idle", cycles)
+        s.later_remove(1, 1300)
+    s.run()
+    for cycles in (0, 7, 8, 10, 14, 21, 33, 60, 180, 400):
+        s.later_add(Spec(1, 1500, shaped(60, cycles), group=1520))
+        s.later_port("idle", cycles)
+        s.later_remove(1, 1500)
+        s.later_port("idle", cycles // 2)
+        s.later_add(Spec(1, 1500, shaped(2, cycles)))
+        s.later_remove(1, 1488)
+        s.later_add(Spec(1, 1488, shaped(24, cycles)))
+        s.later_remove(1, 1500)
+    s.run()
+
+    w.comment("an insert refused FULL, the delete of its number, and the number taken by a rule that fits")
+    s.later_add(Spec(1, 1210, shaped(900 - 4 * 30, 1)), dev.ST_FULL)
+    s.later_remove(1, 1210, dev.ST_NOT_FOUND)
+    s.later_add(Spec(1, 1210, shaped(120, 3), group=1232))
+    s.later_remove(1, 1210)
+    s.run()
+
+    w.comment("the same churn of one number with the completion port held")
+    s.later_port("hold", 3000)
+    for turn in range(3):
+        s.later_add(Spec(0, 300, shaped(60, turn), group=304))
+        s.later_remove(0, 300)
+        s.later_add(Spec(0, 300, shaped(8, turn), group=304))
+        s.later_add(Spec(0, 300, shaped(8, turn)), dev.ST_EXISTS)
+        s.later_remove(0, 300)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_same_rule": case_same_rule,
     "hazard_chain_delete": case_chain_delete,
 }
 
