@@ -825,7 +825,85 @@ def case_same_rule(seed=SEED_SAME_RULE):
     return s
 
 
+SEED_GAP_SIDES = 0x5EED0303
+
+
+# inserts that take one free run from both of its ends before the first of them is committed
+
+def case_gap_sides(seed=SEED_GAP_SIDES):
+    s = HazardScenario("inserts on both sides of one free run, then inserts that need the entries just taken", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1)})
+    for number, size in ((20, 12), (100, 30), (400, 30), (700, 30), (1000, 20)):
+        s.add(Spec(0, number, shaped(size, number)))
+    s.add(Spec(1, 1480, shaped(870, 1)))
+    s.add(Spec(1, 2047, shaped(16, 2)))
+    w.sync()
+
+    def placed(outcome, twin, number):
+        rule = twin.rules[number]
+        return rule.base, rule.end
+
+    w.comment("rules at both ends of the run between rules 100 and 400, one that fills the rest exactly, and two "
+              "that need a move")
+    s.later_add(Spec(0, 101, shaped(60, 101), group=400))
+    s.later_add(Spec(0, 399, shaped(60, 399)))
+    middle = Spec(0, 250, shaped(150, 250))
+    outcome, twin = s.trial(middle)
+    if placed(outcome, twin, 101)[0] != 115 or placed(outcome, twin, 399)[1] != 384:
+        raise AssertionError("rules 101 and 399 are not at the ends of the run")
+    if outcome.moved or placed(outcome, twin, 250) != (175, 324):
+        raise AssertionError("rule 250 does not fill the middle of the run")
+    s.later_add(middle)
+    s.later_add(Spec(0, 251, shaped(1, 251)))
+    s.later_add(Spec(0, 398, shaped(4, 398)))
+    s.run()
+
+    w.comment("both rules at the ends deleted, and a larger rule placed at once over the entries of the first")
+    s.later_remove(0, 101)
+    s.later_remove(0, 399)
+    new = Spec(0, 102, shaped(120, 3))
+    if not s.trial(new)[0].moved:
+        raise AssertionError("rule 102 moves nothing")
+    s.later_add(new)
+    s.later_add(Spec(0, 399, shaped(30, 5)))
+    s.run()
+
+    w.comment("three inserts in one run, the last needing the entries that the first two took")
+    s.later_add(Spec(0, 701, shaped(120, 9)))
+    s.later_add(Spec(0, 999, shaped(120, 11), group=1000))
+    middle = Spec(0, 850, shaped(60, 13), group=999)
+    outcome, twin = s.trial(middle)
+    if not {701, 999} & set(outcome.moved):
+        raise AssertionError("rule 850 moves neither rule 701 nor rule 999")
+    s.later_add(middle)
+    s.later_add(Spec(0, 851, shaped(12, 15), group=999))
+    s.run()
+
+    w.comment("a rule that fills the last run of the region, then one whose chain moves it down at once, then "
+              "the region refilled exactly")
+    outcome, twin = s.trial(Spec(1, 1950, shaped(117, 1)))
+    if outcome.status != dev.ST_OK or outcome.moved or placed(outcome, twin, 1950) != (1915, 2031):
+        raise AssertionError("rule 1950 does not fill the run below rule 2047")
+    s.later_add(Spec(1, 1950, shaped(117, 1), group=2047))
+    follower = Spec(1, 2000, shaped(8, 3), group=2047)
+    if 1950 not in s.trial(follower)[0].moved:
+        raise AssertionError("rule 2000 does not move rule 1950")
+    s.later_add(follower)
+    s.run()
+    s.later_remove(1, 1950)
+    s.later_add(Spec(1, 1481, shaped(100, 5)))
+    s.later_add(Spec(1, 1482, shaped(32, 7)), dev.ST_FULL)
+    s.later_add(Spec(1, 1482, shaped(30, 7)))
+    s.later_add(Spec(1, 1483, shaped(1, 7)), dev.ST_FULL)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_gap_sides": case_gap_sides,
     "hazard_same_rule": case_same_rule,
     "hazard_chain_delete": case_chain_delete,
 }
