@@ -902,7 +902,90 @@ def case_gap_sides(seed=SEED_GAP_SIDES):
     return s
 
 
+SEED_FULL_PAIR = 0x5EED0304
+
+
+# a region with no free entry, then refusals, deletes and inserts that need exactly the entries freed
+
+def case_full_pair(seed=SEED_FULL_PAIR):
+    s = HazardScenario("a region with no free entry, with FULL decided against the delete just before or after", seed)
+    w = s.writer
+    s.layout({0: (0, 0)})
+    s.packed(0, 0, 1023, 32, 32)
+
+    def full():
+        if w.device.free(0) != 0:
+            raise AssertionError("region of profile 0 has %d free entries" % w.device.free(0))
+
+    full()
+    w.comment("an insert refused FULL, then a delete, then the same insert and one that fills the rest")
+    s.later_add(Spec(0, 100, shaped(4, 1), group=144), dev.ST_FULL)
+    s.later_remove(0, 112)
+    s.later_add(Spec(0, 100, shaped(4, 1), group=144))
+    s.later_add(Spec(0, 101, shaped(28, 3)))
+    s.later_add(Spec(0, 102, shaped(1, 5)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("a delete, then a rule far from the freed entries that moves them over a dozen blocks")
+    new = Spec(0, 700, shaped(32, 7))
+    s.later_remove(0, 304)
+    outcome, _ = s.trial(new)
+    if len(outcome.moved) < 10:
+        raise AssertionError("rule 700 moves %d blocks" % len(outcome.moved))
+    s.later_add(new)
+    s.later_add(Spec(0, 701, shaped(1, 9)), dev.ST_FULL)
+    s.later_remove(0, 700)
+    s.later_add(Spec(0, 304, shaped(32, 11)))
+    s.run()
+    full()
+
+    w.comment("two deletes, EXISTS and the delete of the rule between them, and one rule that needs the entries "
+              "of all three")
+    s.later_remove(0, 496)
+    s.later_remove(0, 560)
+    s.later_add(Spec(0, 528, shaped(64, 13)), dev.ST_EXISTS)
+    s.later_remove(0, 528)
+    s.later_add(Spec(0, 528, shaped(96, 13)))
+    s.later_add(Spec(0, 529, shaped(1, 15)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("a delete, a long insert, a second delete, and a rule that needs what both left")
+    s.later_remove(0, 48)
+    s.later_add(Spec(0, 881, shaped(24, 17)))
+    s.later_remove(0, 976)
+    s.later_add(Spec(0, 401, shaped(40, 19)))
+    s.later_add(Spec(0, 402, shaped(1, 21)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("EXISTS, the delete of that rule, and the number inserted again larger by the free entries")
+    s.later_remove(0, 656)
+    s.later_add(Spec(0, 624, shaped(1, 23)), dev.ST_EXISTS)
+    s.later_remove(0, 624)
+    s.later_add(Spec(0, 624, shaped(64, 25)))
+    s.later_add(Spec(0, 625, shaped(1, 25)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("the same pairs with the completion port held")
+    s.later_port("hold", 2500)
+    for turn, number in enumerate((208, 784, 16)):
+        s.later_add(Spec(0, number + 1, shaped(2, turn)), dev.ST_FULL)
+        s.later_remove(0, number)
+        s.later_add(Spec(0, number + 1, shaped(2, turn)))
+        s.later_add(Spec(0, number, shaped(30, turn)))
+        s.later_add(Spec(0, number + 2, shaped(1, turn)), dev.ST_FULL)
+    s.run()
+    full()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_full_pair": case_full_pair,
     "hazard_gap_sides": case_gap_sides,
     "hazard_same_rule": case_same_rule,
     "hazard_chain_delete": case_chain_delete,
