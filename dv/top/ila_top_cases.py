@@ -984,7 +984,66 @@ def case_full_pair(seed=SEED_FULL_PAIR):
     return s
 
 
+SEED_PROFILES = 0x5EED0305
+
+
+# move chains of four profiles in flight together, with both output ports held
+
+def case_profiles(seed=SEED_PROFILES):
+    s = HazardScenario("move chains of four profiles interleaved, with the completion and result ports held", seed)
+    w = s.writer
+    rng = s.rng
+    s.layout({0: (0, 1), 1: (2, 3), 2: (4, 5), 3: (6, 7)})
+    for profile in range(4):
+        s.packed(profile, 2048 * profile, 2048 * profile + 2047, 32, 30, variant=profile)
+    w.sync()
+
+    def chain_insert(profile, size, numbers):
+        """An absent number whose insert moves blocks, the blocks next to the region end first."""
+        low = 2048 * profile
+        for _ in range(200):
+            number = rng.choice(numbers) if numbers else rng.randrange(low, low + 2048)
+            if number in s.specs or any(kind == "add" and item.number == number for kind, item, _ in s.steps):
+                continue
+            spec = Spec(profile, number, shaped(size, number))
+            outcome, _ = s.trial(spec)
+            if outcome.status == dev.ST_OK and outcome.moved:
+                s.later_add(spec)
+                return sorted(outcome.moved)
+        raise AssertionError("no insert with a move chain in profile %d" % profile)
+
+    w.comment("each profile in turn: an insert with a move chain, then a delete of a block it carries")
+    for turn in range(3):
+        if turn == 1:
+            s.later_port("hold", 2500)
+        if turn == 2:
+            s.later_port("stall", 600)
+        carried = {}
+        for profile in rng.sample(range(4), 4):
+            ends = [2048 * profile + offset for offset in (2000, 2030, 2040, 10, 20)]
+            carried[profile] = chain_insert(profile, rng.choice((30, 45, 60)), ends if turn == 0 else None)
+        for profile in rng.sample(range(4), 4):
+            s.later_remove(profile, rng.choice(carried[profile]))
+        s.run(limit=3)
+
+    w.comment("the same with the ports held together and deletes first, so that the inserts fill the freed entries")
+    s.later_port("hold", 1500)
+    s.later_port("stall", 300)
+    for profile in range(4):
+        victims = rng.sample(sorted(n for n in s.specs if s.specs[n].profile == profile), 2)
+        for number in victims:
+            s.later_remove(profile, number)
+    for profile in (3, 1, 2, 0):
+        chain_insert(profile, 60, None)
+        chain_insert(profile, 30, None)
+    s.run(limit=3)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_profiles": case_profiles,
     "hazard_full_pair": case_full_pair,
     "hazard_gap_sides": case_gap_sides,
     "hazard_same_rule": case_same_rule,
