@@ -1042,7 +1042,83 @@ def case_profiles(seed=SEED_PROFILES):
     return s
 
 
+SEED_RESET_SWEEP = 0x5EED0306
+
+# lookups streamed after the commands, each turn longer, so that the reset falls later in the chain
+RESET_SWEEP = (1, 4, 9, 16, 30, 50, 80, 120, 170, 240, 330, 440, 570, 730, 920, 1150, 1420, 1740, 2100, 2500,
+               2950, 3450, 4000, 4700, 5500, 6500)
+
+
+# reset at a sweep of cycles across an insert's move chain and the commands queued behind it
+
+def case_reset_sweep(seed=SEED_RESET_SWEEP):
+    s = HazardScenario("reset at a sweep of cycles across a move chain and the commands queued behind it", seed)
+    w = s.writer
+    regions = {0: (0, 0), 1: (1, 1)}
+    layout = [Spec(0, number, shaped(40, number)) for number in range(24, 1024, 48)]
+    layout += [Spec(1, number, shaped(20, number)) for number in range(1074, 2048, 100)]
+    chain = Spec(0, 500, shaped(60, 1), group=504)
+    flight = [chain, Spec(0, 610, shaped(30, 3)), Spec(1, 1300, shaped(90, 5)), Spec(0, 30, shaped(6, 7))]
+    s.layout(regions)
+    s.keys(layout + flight, limit=6)
+
+    for turn, length in enumerate(RESET_SWEEP):
+        held = turn % 3 == 2
+        w.comment("turn %d: reset after %d streamed lookups%s" % (
+            turn, length, ", completions held" if held else ""))
+        if turn:
+            s.layout(regions)
+        for spec in layout:
+            s.add(spec)
+        w.sync()
+        if held:
+            w.hold(100000)
+        outcome = s.add(chain)
+        if turn == 0:
+            w.comment("rule 500 moves %d blocks with %d entry moves" % (len(outcome.moved), outcome.moves))
+        s.remove(0, sorted(outcome.moved)[len(outcome.moved) // 2])
+        s.add(flight[1])
+        s.add(flight[2])
+        s.remove(0, 504)
+        if not held:
+            s.add(flight[3])
+            s.remove(0, 610)
+            s.remove(1, 1274)
+        w.stream(length)
+        w.reset(1 + turn % 3)
+        s.specs = {}
+
+        w.comment("a transfer on every port in the first cycle out of reset")
+        w.cfg(prf(3, dev.PRF_BUDGET), 100 + turn)
+        w.rd(dev.REG_CMD_OK)
+        s.lookup(0, chain.probes()[0])
+        s.add(Spec(0, 500, shaped(4, 1)), dev.ST_PROFILE)
+        w.sync()
+        for address in (dev.REG_STATUS, dev.REG_ERROR, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES,
+                        prf(0, dev.PRF_CTRL), prf(3, dev.PRF_BUDGET)):
+            w.rd(address)
+        w.sync()
+
+        w.comment("same settings again, nothing of the old table matches and rules are placed as in an empty table")
+        s.layout(regions)
+        for spec in layout[::4] + flight:
+            for words in spec.probes(2):
+                s.lookup(spec.profile, words)
+        w.sync()
+        s.remove(0, 500, dev.ST_NOT_FOUND)
+        outcome = s.add(chain)
+        if outcome.moves:
+            raise AssertionError("rule 500 moves entries in an empty table")
+        s.sweep([chain])
+        s.remove(0, 500)
+        s.disable(0)
+        s.disable(1)
+        w.sync()
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_reset_sweep": case_reset_sweep,
     "hazard_profiles": case_profiles,
     "hazard_full_pair": case_full_pair,
     "hazard_gap_sides": case_gap_sides,
