@@ -568,7 +568,8 @@ class HazardScenario(OverlapScenario):
         # the testbench aims lookups at the command after the last header too, so the run opens with a
         # refused delete that has no keys, and no lookup of the run before takes a key of this run
         commands = [item for kind, item, _ in steps if kind in ("add", "remove")]
-        profile = commands[0].profile if isinstance(commands[0], Spec) else commands[0][0]
+        profiles = [item.profile if isinstance(item, Spec) else item[0] for item in commands]
+        profile = next(p for p in profiles + list(range(dev.NUM_PROFILES)) if twin.profiles[p].enabled)
         named = {item.number if isinstance(item, Spec) else item[1] for item in commands}
         low, high = twin.profiles[profile].region
         absent = next(n for n in range(low, high + 1) if n not in twin.rules and n not in named)
@@ -1117,7 +1118,118 @@ def case_reset_sweep(seed=SEED_RESET_SWEEP):
     return s
 
 
+SEED_SOAK = (0x5EED0307, 0x5EED0308)
+SOAK_SIZES = (1, 2, 4, 6, 8, 9, 10, 12, 15, 16, 20, 24, 30, 40, 60, 90)
+SOAK_WEIGHTS = (3, 3, 3, 3, 3, 2, 2, 3, 2, 2, 3, 3, 3, 2, 2, 1)
+
+
+# random commands on three nearly full regions, weighted toward the rules that the last commands touched
+
+def case_soak(seed, commands=360, chunk=45):
+    s = HazardScenario("random overlapped commands on nearly full regions, seed %#x" % seed, seed)
+    w = s.writer
+    rng = s.rng
+    regions = {0: (0, 0), 1: (1, 2), 2: (3, 3)}
+    s.layout(regions)
+    twin = clone(w.device)
+
+    def size():
+        return rng.choices(SOAK_SIZES, weights=SOAK_WEIGHTS)[0]
+
+    def spec_of(profile, number, group=None):
+        return Spec(profile, number, shaped(size(), rng.randrange(64)), group=group)
+
+    def bounds(profile):
+        return twin.profiles[profile].region
+
+    def absent(profile):
+        low, high = bounds(profile)
+        while True:
+            number = rng.randint(low, high)
+            if number not in twin.rules:
+                return number
+
+    def plan(kind, item):
+        if kind == "add":
+            outcome = twin.command(dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], 0,
+                                                    item.group << 32, GROUP_CARE))
+            s.later_add(item, outcome.status)
+        else:
+            outcome = twin.command(dev.delete_beats(*item))
+            s.later_remove(item[0], item[1], outcome.status)
+        return outcome
+
+    w.comment("regions filled to about 90%")
+    for profile, (first, last) in regions.items():
+        target = 0.9 * 1024 * (last - first + 1)
+        low, high = bounds(profile)
+        while (high - low + 1) - twin.free(profile) < target:
+            spec = spec_of(profile, absent(profile))
+            if spec.count <= twin.free(profile):
+                plan("add", spec)
+    s.run(limit=2, sweep=False)
+    twin = clone(w.device)
+
+    last = None
+    for turn in range(commands):
+        profile = rng.choices((0, 1, 2, 3), weights=(4, 5, 4, 1))[0]
+        draw = rng.random()
+        mine = list(twin.order[profile]) if profile < 3 else []
+        if profile == 3:
+            kind, number = "remove", rng.randrange(8192)
+            outcome = plan(kind, (3, number))
+        elif last is not None and last[0] == profile and draw < 0.3:
+            # the rule that the last command inserted, deleted or moved
+            _, previous, moved = last
+            choice = rng.random()
+            if moved and choice < 0.4:
+                kind, number = "remove", rng.choice(moved)
+                outcome = plan(kind, (profile, number))
+            elif previous in twin.rules and choice < 0.7:
+                kind, number = "remove", previous
+                outcome = plan(kind, (profile, number))
+            else:
+                kind, number = "add", previous
+                outcome = plan(kind, spec_of(profile, number))
+        elif mine and (draw < 0.55 or twin.free(profile) < 30):
+            kind, number = "remove", rng.choice(mine)
+            outcome = plan(kind, (profile, number))
+        elif draw < 0.6:
+            kind, number = "remove", absent(profile)
+            outcome = plan(kind, (profile, number))
+        else:
+            kind, number = "add", absent(profile)
+            above = [n for n in mine if n > number]
+            group = above[0] if above and rng.random() < 0.3 else None
+            outcome = plan(kind, spec_of(profile, number, group))
+        last = (profile, number, sorted(outcome.moved))
+        port = rng.random()
+        if port < 0.02:
+            s.later_port("hold", rng.randrange(200, 2500))
+        elif port < 0.04:
+            s.later_port("stall", rng.randrange(20, 400))
+        elif port < 0.07:
+            s.later_port("idle", rng.randrange(1, 60))
+        if turn % chunk == chunk - 1:
+            s.run(limit=3, sweep=False)
+            twin = clone(w.device)
+    if s.steps:
+        s.run(limit=3, sweep=False)
+
+    # a rule that shares its group with a lower-numbered one can be shadowed whole, so only the rest
+    # must be reached
+    shadowed = {spec.number for spec in s.specs.values()
+                if any(other.group == spec.group and other.profile == spec.profile and other.number < spec.number
+                       for other in s.specs.values())}
+    s.sweep([spec for spec in s.specs.values() if spec.number not in shadowed])
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),
+    "hazard_soak_s2": lambda seed=SEED_SOAK[1]: case_soak(seed),
     "hazard_reset_sweep": case_reset_sweep,
     "hazard_profiles": case_profiles,
     "hazard_full_pair": case_full_pair,
