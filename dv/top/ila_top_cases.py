@@ -1227,7 +1227,69 @@ def case_soak(seed, commands=360, chunk=45):
     return s
 
 
+SEED_MOVE_EVERY_CYCLE = 0x5EED0309
+
+# displacements of the watched block, around its size of 60 entries
+WATCHED_MOVES = (1, 59, 60, 61, 2, 30)
+
+
+# one block moved up and down by chosen displacements while every lookup is aimed at it
+
+def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
+    s = HazardScenario("one block moved by 1, m - 1, m, m + 1 and other entries, looked up in every cycle", seed)
+    w = s.writer
+    s.layout({0: (0, 0)})
+    watched = Spec(0, 500, shaped(60, 1))
+    # the block below is larger than any shortfall, so a downward split never costs less
+    for spec in (Spec(0, 400, shaped(120, 2)), watched, Spec(0, 990, shaped(400, 3)), Spec(0, 1023, shaped(30, 4))):
+        s.add(spec)
+    w.sync()
+    s.keys([watched])
+
+    def gap(below, above):
+        rules = w.device.rules
+        return rules[above].base - rules[below].end - 1
+
+    def moved(outcome, distance):
+        old = outcome.moved.get(500)
+        if old is None or w.device.rules[500].base - old[0] != distance:
+            raise AssertionError("rule 500 is not moved by %+d" % distance)
+
+    for turn, distance in enumerate(WATCHED_MOVES):
+        w.comment("rule 500 moved up by %d, then down by %d" % (distance, distance))
+        if turn == 2:
+            w.stall(400)
+        if turn == 3:
+            w.hold(1500)
+        outcomes = []
+        filler = 0
+        while True:
+            try:
+                ranges = shaped(gap(400, 500) - filler + distance, turn)
+                break
+            except ValueError:
+                filler += 1
+        if filler:
+            outcomes.append(s.add(Spec(0, 410, shaped(filler, turn))))
+        outcomes.append(s.add(Spec(0, 450, ranges, group=500)))
+        moved(outcomes[-1], distance)
+        outcomes.append(s.remove(0, 450))
+        if filler:
+            outcomes.append(s.remove(0, 410))
+        size = gap(500, 990) + distance
+        outcomes.append(s.add(Spec(0, 700, shaped(size, turn))))
+        moved(outcomes[-1], -distance)
+        outcomes.append(s.remove(0, 700))
+        s.stream_for(outcomes)
+        w.sync()
+    s.sweep(list(s.specs.values()))
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_move_every_cycle": case_move_every_cycle,
     "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),
     "hazard_soak_s2": lambda seed=SEED_SOAK[1]: case_soak(seed),
     "hazard_reset_sweep": case_reset_sweep,
