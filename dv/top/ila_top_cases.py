@@ -495,6 +495,18 @@ HAZARD_AFTER = 32
 HAZARD_KEYS = 48
 
 
+COMMAND_STEPS = ("add", "remove", "raw")
+
+
+def target(kind, item):
+    """Profile and rule number of a planned command."""
+    if kind == "add":
+        return item.profile, item.number
+    if kind == "remove":
+        return item
+    return (item[0] >> 4) & 3, (item[0] >> 8) & 0x1FFF
+
+
 class HazardScenario(OverlapScenario):
     """Commands planned on a copy of the model, then written back to back with focus keys of their own."""
 
@@ -508,6 +520,9 @@ class HazardScenario(OverlapScenario):
 
     def later_remove(self, profile, number, status=dev.ST_OK):
         self.steps.append(("remove", (profile, number), status))
+
+    def later_raw(self, beats, status):
+        self.steps.append(("raw", beats, status))
 
     def later_port(self, kind, cycles):
         self.steps.append((kind, cycles, None))
@@ -532,6 +547,8 @@ class HazardScenario(OverlapScenario):
                                               item.group << 32, GROUP_CARE))
             elif kind == "remove":
                 twin.command(dev.delete_beats(*item))
+            elif kind == "raw":
+                twin.command(item)
         outcome = twin.command(dev.insert_beats(spec.profile, spec.number, spec.ranges + [(0, 0)], 0,
                                                 spec.group << 32, GROUP_CARE))
         return outcome, twin
@@ -567,10 +584,10 @@ class HazardScenario(OverlapScenario):
 
         # the testbench aims lookups at the command after the last header too, so the run opens with a
         # refused delete that has no keys, and no lookup of the run before takes a key of this run
-        commands = [item for kind, item, _ in steps if kind in ("add", "remove")]
-        profiles = [item.profile if isinstance(item, Spec) else item[0] for item in commands]
-        profile = next(p for p in profiles + list(range(dev.NUM_PROFILES)) if twin.profiles[p].enabled)
-        named = {item.number if isinstance(item, Spec) else item[1] for item in commands}
+        targets = [target(kind, item) for kind, item, _ in steps if kind in COMMAND_STEPS]
+        profiles = [t[0] for t in targets] + list(range(dev.NUM_PROFILES))
+        profile = next(p for p in profiles if twin.profiles[p].enabled)
+        named = {t[1] for t in targets}
         low, high = twin.profiles[profile].region
         absent = next(n for n in range(low, high + 1) if n not in twin.rules and n not in named)
         steps.insert(0, ("remove", (profile, absent), dev.ST_NOT_FOUND))
@@ -578,10 +595,13 @@ class HazardScenario(OverlapScenario):
         plans = []
         comments = []
         for kind, item, status in steps:
-            if kind not in ("add", "remove"):
+            if kind not in COMMAND_STEPS:
                 plans.append((kind, item, None, None, None))
                 continue
-            if kind == "add":
+            if kind == "raw":
+                self.pending = None
+                beats = item
+            elif kind == "add":
                 self.pending = item
                 item.action = (0xA7E << 52) | (item.profile << 48) | (item.number << 16) | self.rng.randrange(1 << 16)
                 beats = dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], item.action,
@@ -595,7 +615,9 @@ class HazardScenario(OverlapScenario):
             if outcome.status != status:
                 raise AssertionError("command %d of the plan gives %s, the case needs %s" % (
                     len(plans), dev.STATUS_NAMES[outcome.status], dev.STATUS_NAMES[status]))
-            keys = self.touched_keys(twin, before, present, beats, outcome, limit) if plans else []
+            keys = []
+            if plans and kind != "raw":
+                keys = self.touched_keys(twin, before, present, beats, outcome, limit)
             if outcome.moved:
                 rule = twin.rules[item.number]
                 blocks = ", ".join("%d by %+d" % (n, twin.rules[n].base - outcome.moved[n][0])
@@ -630,7 +652,9 @@ class HazardScenario(OverlapScenario):
                 for profile, words in commands[ready][4]:
                     w.focus_key(profile, field_vector(words), base + ready + 1, HAZARD_AFTER)
                 ready += 1
-            if kind == "add":
+            if kind == "raw":
+                outcome = w.cmd(item)
+            elif kind == "add":
                 outcome = self.insert(item.profile, item.number, item.ranges, action=item.action,
                                       value=item.group << 32, care=GROUP_CARE)
                 if outcome.status == dev.ST_OK:
@@ -647,7 +671,6 @@ class HazardScenario(OverlapScenario):
         if sweep:
             self.sweep(list(self.specs.values()))
         return outcomes
-
 
 
 SEED_CHAIN_DELETE = 0x5EED0301
@@ -1118,18 +1141,20 @@ def case_reset_sweep(seed=SEED_RESET_SWEEP):
     return s
 
 
-SEED_SOAK = (0x5EED0307, 0x5EED0308)
+SEED_SOAK = (0x5EED0307, 0x5EED0308, 0x5EED030A)
 SOAK_SIZES = (1, 2, 4, 6, 8, 9, 10, 12, 15, 16, 20, 24, 30, 40, 60, 90)
 SOAK_WEIGHTS = (3, 3, 3, 3, 3, 2, 2, 3, 2, 2, 3, 3, 3, 2, 2, 1)
 
 
 # random commands on three nearly full regions, weighted toward the rules that the last commands touched
 
-def case_soak(seed, commands=360, chunk=45):
+SOAK_REGIONS = ({0: (0, 0), 1: (1, 2), 2: (3, 3)}, {0: (0, 1), 1: (2, 3), 2: (4, 5), 3: (6, 7)})
+
+
+def case_soak(seed, regions=SOAK_REGIONS[0], fill=0.9, commands=360, chunk=45):
     s = HazardScenario("random overlapped commands on nearly full regions, seed %#x" % seed, seed)
     w = s.writer
     rng = s.rng
-    regions = {0: (0, 0), 1: (1, 2), 2: (3, 3)}
     s.layout(regions)
     twin = clone(w.device)
 
@@ -1159,9 +1184,9 @@ def case_soak(seed, commands=360, chunk=45):
             s.later_remove(item[0], item[1], outcome.status)
         return outcome
 
-    w.comment("regions filled to about 90%")
+    w.comment("regions filled to about %d%%" % round(100 * fill))
     for profile, (first, last) in regions.items():
-        target = 0.9 * 1024 * (last - first + 1)
+        target = fill * 1024 * (last - first + 1)
         low, high = bounds(profile)
         while (high - low + 1) - twin.free(profile) < target:
             spec = spec_of(profile, absent(profile))
@@ -1172,12 +1197,27 @@ def case_soak(seed, commands=360, chunk=45):
 
     last = None
     for turn in range(commands):
-        profile = rng.choices((0, 1, 2, 3), weights=(4, 5, 4, 1))[0]
+        profile = rng.choices((0, 1, 2, 3), weights=(4, 5, 4, 1 if 3 not in regions else 4))[0]
         draw = rng.random()
-        mine = list(twin.order[profile]) if profile < 3 else []
-        if profile == 3:
+        mine = list(twin.order[profile])
+        if profile not in regions:
             kind, number = "remove", rng.randrange(8192)
             outcome = plan(kind, (3, number))
+        elif draw < 0.05:
+            # refusals that need no table state, between the commands that do
+            low, high = bounds(profile)
+            number = absent(profile)
+            outside = rng.choice([n for n in (low - 1, high + 1) if 0 <= n < dev.NUM_ENTRIES])
+            beats = rng.choice((
+                dev.delete_beats(profile, outside),
+                dev.insert_beats(profile, outside, [(1, 2), (3, 4), (0, 0)], 1),
+                dev.insert_beats(profile, number, [(9, 8), (0, 65535), (0, 0)], 2),
+                dev.insert_beats(profile, number, [(1, 2), (3, 4), (0, 0)], 3)[:6],
+                dev.delete_beats(profile, number) + [0],
+                [dev.header_beat(rng.choice((0, 3, 15)), profile, number)],
+            ))
+            s.later_raw(beats, twin.command(beats).status)
+            kind, outcome = "raw", None
         elif last is not None and last[0] == profile and draw < 0.3:
             # the rule that the last command inserted, deleted or moved
             _, previous, moved = last
@@ -1202,12 +1242,15 @@ def case_soak(seed, commands=360, chunk=45):
             above = [n for n in mine if n > number]
             group = above[0] if above and rng.random() < 0.3 else None
             outcome = plan(kind, spec_of(profile, number, group))
-        last = (profile, number, sorted(outcome.moved))
+        if kind != "raw":
+            last = (profile, number, sorted(outcome.moved))
         port = rng.random()
         if port < 0.02:
             s.later_port("hold", rng.randrange(200, 2500))
         elif port < 0.04:
-            s.later_port("stall", rng.randrange(20, 400))
+            # the testbench times the results after one stall per run
+            if not any(kind == "stall" for kind, _, _ in s.steps):
+                s.later_port("stall", rng.randrange(20, 400))
         elif port < 0.07:
             s.later_port("idle", rng.randrange(1, 60))
         if turn % chunk == chunk - 1:
@@ -1292,6 +1335,7 @@ HAZARD_CASES = {
     "hazard_move_every_cycle": case_move_every_cycle,
     "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),
     "hazard_soak_s2": lambda seed=SEED_SOAK[1]: case_soak(seed),
+    "hazard_soak_s3": lambda seed=SEED_SOAK[2]: case_soak(seed, SOAK_REGIONS[1], 0.94, 300),
     "hazard_reset_sweep": case_reset_sweep,
     "hazard_profiles": case_profiles,
     "hazard_full_pair": case_full_pair,

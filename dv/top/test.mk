@@ -83,7 +83,7 @@ TOP_SEED_profile_soak := 45
 # region, four profiles under held ports, reset swept over a chain, and a random soak on two seeds, with
 # the lookups aimed at the rules that the commands in flight change
 HAZARD_CASES := hazard_chain_delete hazard_same_rule hazard_gap_sides hazard_full_pair hazard_profiles \
-	hazard_reset_sweep hazard_soak_s1 hazard_soak_s2 hazard_move_every_cycle
+	hazard_reset_sweep hazard_soak_s1 hazard_soak_s2 hazard_soak_s3 hazard_move_every_cycle
 TOP_CASES += $(HAZARD_CASES)
 TOP_TESTS += $(addprefix top_,$(HAZARD_CASES))
 TESTS += $(addprefix top_,$(HAZARD_CASES))
@@ -96,6 +96,7 @@ TOP_SEED_hazard_profiles := 55
 TOP_SEED_hazard_reset_sweep := 56
 TOP_SEED_hazard_soak_s1 := 57
 TOP_SEED_hazard_soak_s2 := 58
+TOP_SEED_hazard_soak_s3 := 60
 TOP_SEED_hazard_move_every_cycle := 59
 TOP_ARGS_hazard_chain_delete := +always_ready
 TOP_ARGS_hazard_same_rule := +always_ready
@@ -104,6 +105,7 @@ TOP_ARGS_hazard_full_pair := +always_ready
 TOP_ARGS_hazard_profiles := +always_ready
 TOP_ARGS_hazard_reset_sweep := +always_ready
 TOP_ARGS_hazard_soak_s1 := +always_ready
+TOP_ARGS_hazard_soak_s3 := +always_ready
 TOP_ARGS_hazard_move_every_cycle := +always_ready
 
 $(TOP_SIM): $(TOP_SOURCES)
