@@ -1087,9 +1087,13 @@ def case_reset_sweep(seed=SEED_RESET_SWEEP):
     s.keys(layout + flight, limit=6)
 
     for turn, length in enumerate(RESET_SWEEP):
-        held = turn % 3 == 2
-        w.comment("turn %d: reset after %d streamed lookups%s" % (
-            turn, length, ", completions held" if held else ""))
+        held = turn % 4 == 2
+        stalled = turn % 4 == 3
+        if stalled:
+            w.comment("turn %d: reset %d cycles into a result-port stall that holds 15 lookups" % (turn, length))
+        else:
+            w.comment("turn %d: reset after %d streamed lookups%s" % (
+                turn, length, ", completions held" if held else ""))
         if turn:
             s.layout(regions)
         for spec in layout:
@@ -1097,6 +1101,8 @@ def case_reset_sweep(seed=SEED_RESET_SWEEP):
         w.sync()
         if held:
             w.hold(100000)
+        if stalled:
+            w.stall(length + 1000)
         outcome = s.add(chain)
         if turn == 0:
             w.comment("rule 500 moves %d blocks with %d entry moves" % (len(outcome.moved), outcome.moves))
@@ -1104,11 +1110,18 @@ def case_reset_sweep(seed=SEED_RESET_SWEEP):
         s.add(flight[1])
         s.add(flight[2])
         s.remove(0, 504)
-        if not held:
+        # the reset waits until every command has been offered, and the fifth header waits for the first
+        # completion, so three more commands go only ahead of the long streams
+        if length >= 2500 and not held and not stalled:
             s.add(flight[3])
             s.remove(0, 610)
             s.remove(1, 1274)
-        w.stream(length)
+        if stalled:
+            # no more lookups than the limit and the one offered, so that the reset need not wait for them
+            w.stream(16)
+            w.idle(length)
+        else:
+            w.stream(length)
         w.reset(1 + turn % 3)
         s.specs = {}
 
