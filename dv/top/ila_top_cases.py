@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import itertools
 import os
 import sys
 
@@ -9,8 +10,9 @@ from ila_model import device as dev  # noqa: E402
 from ila_model import encodings as enc  # noqa: E402
 from ila_model.__main__ import main  # noqa: E402
 from ila_model.casefile import clone, field_vector  # noqa: E402
-from ila_model.overlap_cases import GROUP_CARE, OverlapScenario, Spec, shaped  # noqa: E402
-from ila_model.cases import Scenario, ctrl_value, encoded, prf, range_register, select_registers  # noqa: E402
+from ila_model.overlap_cases import GROUP_CARE, OverlapScenario, Spec, shaped, span, strings  # noqa: E402
+from ila_model.cases import (WIDE_FIELDS, WIDE_GROUP_CARE, WIDE_SELECTS, Scenario, ctrl_value, encoded,  # noqa: E402
+                              prf, range_register, select_registers)
 
 SEED_EDGES = 0x5EED0101
 SEED_PRIORITY = 0x5EED0102
@@ -498,6 +500,52 @@ HAZARD_KEYS = 48
 COMMAND_STEPS = ("add", "remove", "raw")
 
 
+class WideSpec(Spec):
+    """Rule of three prefix fields with its group in key word 3."""
+
+    @property
+    def count(self):
+        total = 1
+        for bounds in self.ranges:
+            total *= len(strings(bounds))
+        return total
+
+    def words(self, first, second, third=0):
+        return {0: first & 0xFFFF, 1: second & 0xFFFF, 2: third & 0xFFFF, 3: self.group}
+
+    def probes(self, limit=None):
+        spans = [[span(s) for s in strings(bounds)] for bounds in self.ranges]
+        corners = [tuple(zip(*combination)) for combination in itertools.product(*spans)]
+        if limit is not None and len(corners) > limit:
+            step = len(corners) / float(limit)
+            corners = [corners[int(i * step)] for i in range(limit)] + [corners[-1]]
+        out = []
+        for low, high in corners:
+            out.append(self.words(*low))
+            if high != low:
+                out.append(self.words(*high))
+        lows = [low for low, _ in self.ranges]
+        for field in range(3):
+            for value in (self.ranges[field][0] - 1, self.ranges[field][1] + 1):
+                if 0 <= value <= 65535:
+                    point = list(lows)
+                    point[field] = value
+                    out.append(self.words(*point))
+        out.append({0: lows[0], 1: lows[1], 2: lows[2], 3: self.group ^ 0x8000})
+        return out
+
+
+def rule_pattern(spec):
+    if isinstance(spec, WideSpec):
+        return spec.group << 48, WIDE_GROUP_CARE
+    return spec.group << 32, GROUP_CARE
+
+
+def rule_beats(spec, action=0):
+    value, care = rule_pattern(spec)
+    return dev.insert_beats(spec.profile, spec.number, (list(spec.ranges) + [(0, 0)] * 3)[:3], action, value, care)
+
+
 def target(kind, item):
     """Profile and rule number of a planned command."""
     if kind == "add":
@@ -513,6 +561,14 @@ class HazardScenario(OverlapScenario):
     def __init__(self, title, seed):
         super().__init__(title, seed)
         self.steps = []
+
+    def add(self, spec, status=dev.ST_OK):
+        value, care = rule_pattern(spec)
+        outcome = self.insert(spec.profile, spec.number, spec.ranges, value=value, care=care)
+        self.expect(outcome.status, status, "insert of rule %d" % spec.number)
+        if status == dev.ST_OK:
+            self.specs[spec.number] = spec
+        return outcome
 
     def later_add(self, spec, status=dev.ST_OK):
         self.steps.append(("add", spec, status))
@@ -543,14 +599,12 @@ class HazardScenario(OverlapScenario):
         twin = clone(self.writer.device)
         for kind, item, _ in self.steps:
             if kind == "add":
-                twin.command(dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], 0,
-                                              item.group << 32, GROUP_CARE))
+                twin.command(rule_beats(item))
             elif kind == "remove":
                 twin.command(dev.delete_beats(*item))
             elif kind == "raw":
                 twin.command(item)
-        outcome = twin.command(dev.insert_beats(spec.profile, spec.number, spec.ranges + [(0, 0)], 0,
-                                                spec.group << 32, GROUP_CARE))
+        outcome = twin.command(rule_beats(spec))
         return outcome, twin
 
     def touched_keys(self, twin, before, present, beats, outcome, limit):
@@ -604,8 +658,7 @@ class HazardScenario(OverlapScenario):
             elif kind == "add":
                 self.pending = item
                 item.action = (0xA7E << 52) | (item.profile << 48) | (item.number << 16) | self.rng.randrange(1 << 16)
-                beats = dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], item.action,
-                                         item.group << 32, GROUP_CARE)
+                beats = rule_beats(item, item.action)
             else:
                 self.pending = None
                 beats = dev.delete_beats(*item)
@@ -655,8 +708,9 @@ class HazardScenario(OverlapScenario):
             if kind == "raw":
                 outcome = w.cmd(item)
             elif kind == "add":
-                outcome = self.insert(item.profile, item.number, item.ranges, action=item.action,
-                                      value=item.group << 32, care=GROUP_CARE)
+                value, care = rule_pattern(item)
+                outcome = self.insert(item.profile, item.number, item.ranges, action=item.action, value=value,
+                                      care=care)
                 if outcome.status == dev.ST_OK:
                     self.specs[item.number] = item
             else:
@@ -1189,8 +1243,7 @@ def case_soak(seed, regions=SOAK_REGIONS[0], fill=0.9, commands=360, chunk=45):
 
     def plan(kind, item):
         if kind == "add":
-            outcome = twin.command(dev.insert_beats(item.profile, item.number, item.ranges + [(0, 0)], 0,
-                                                    item.group << 32, GROUP_CARE))
+            outcome = twin.command(rule_beats(item))
             s.later_add(item, outcome.status)
         else:
             outcome = twin.command(dev.delete_beats(*item))
@@ -1344,7 +1397,71 @@ def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
     return s
 
 
+SEED_EXPANDER = 0x5EED030B
+
+# prefix ranges whose strings are few but whose recursion runs through every level
+DEEP = {1: (32767, 32767), 2: (32767, 32768), 4: (32765, 32770), 30: (1, 65534)}
+
+
+# inserts whose counting pass outlasts the writes of the rule before, mixed with refusals decided after it
+
+def case_expander(seed=SEED_EXPANDER):
+    s = HazardScenario("rules of few entries and long counting passes, with EXISTS, FULL and BUDGET behind them",
+                       seed)
+    w = s.writer
+    rng = s.rng
+    s.setup(0, 0, 0, WIDE_FIELDS, WIDE_SELECTS, budget=65535)
+    s.setup(1, 1, 1, WIDE_FIELDS, WIDE_SELECTS)
+    w.sync()
+
+    def deep(profile, number, counts, group=None):
+        return WideSpec(profile, number, [DEEP[count] for count in counts], group=group)
+
+    for number in range(20, 1024, 40):
+        s.add(deep(0, number, (4, 4, 2)))
+    for number in range(1044, 2048, 80):
+        s.add(deep(1, number, (2, 4, 2)))
+    w.sync()
+
+    def absent(profile):
+        low = 1024 * profile
+        while True:
+            number = rng.randrange(low, low + 1024)
+            if number not in s.specs and all(kind != "add" or item.number != number for kind, item, _ in s.steps):
+                return number
+
+    for turn in range(2):
+        w.comment("run %d: one to eight entries each, refusals after long counts, deletes of the new rules%s" % (
+            turn, ", completions held" if turn else ""))
+        if turn:
+            s.later_port("hold", 2000)
+        added = []
+        for step in range(40):
+            kind = step % 5
+            if kind in (0, 2):
+                number = absent(0)
+                counts = rng.choice(((1, 1, 1), (2, 1, 1), (2, 2, 1), (2, 2, 2), (4, 2, 1), (1, 4, 2)))
+                above = [n for n in sorted(s.specs) if n > number and s.specs[n].profile == 0]
+                shared = above and counts == (1, 1, 1)
+                s.later_add(deep(0, number, counts, group=above[0] if shared else None))
+                added.append(number)
+            elif kind == 1:
+                present = [n for n in s.specs if s.specs[n].profile == 0]
+                s.later_add(deep(0, rng.choice(present), (30, 30, 2)), dev.ST_EXISTS)
+            elif kind == 3:
+                s.later_add(deep(0, absent(0), (30, 30, 2)), dev.ST_FULL)
+                s.later_add(deep(1, absent(1), (30, 30, 2)), dev.ST_BUDGET)
+            else:
+                s.later_remove(0, added.pop(rng.randrange(len(added))))
+        s.later_add(deep(0, absent(0), (4, 4, 2)))
+        s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_expander": case_expander,
     "hazard_move_every_cycle": case_move_every_cycle,
     "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),
     "hazard_soak_s2": lambda seed=SEED_SOAK[1]: case_soak(seed),
