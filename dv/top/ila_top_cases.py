@@ -492,11 +492,11 @@ CASES = {
 
 # command overlap hazards, with the lookups aimed at the rules that the commands in flight change
 
+# focus keys are followed from this many versions before their command to this many after it, and a
+# command brings at most HAZARD_KEYS of them
 HAZARD_AHEAD = 8
 HAZARD_AFTER = 32
 HAZARD_KEYS = 48
-
-
 COMMAND_STEPS = ("add", "remove", "raw")
 
 
@@ -1460,7 +1460,50 @@ def case_expander(seed=SEED_EXPANDER):
     return s
 
 
+SEED_DELETE_BURST = 0x5EED030C
+
+
+# deletes back to back, whose commit changes need no write slot, then the numbers refilled at once
+
+def case_delete_burst(seed=SEED_DELETE_BURST):
+    s = HazardScenario("bursts of deletes and NOT_FOUND refusals, then the freed numbers inserted again", seed)
+    w = s.writer
+    rng = s.rng
+    s.layout({0: (0, 1), 1: (2, 2)})
+    s.packed(0, 0, 2047, 32, 20)
+    s.packed(1, 2048, 3071, 64, 12)
+    w.sync()
+
+    for turn in range(3):
+        w.comment("burst %d: deletes of both profiles in a random order%s" % (
+            turn, ", completions held" if turn == 1 else ""))
+        if turn == 1:
+            s.later_port("hold", 1200)
+        victims = rng.sample(sorted(s.specs), 40)
+        for number in victims:
+            spec = s.specs[number]
+            s.later_remove(spec.profile, number)
+            if rng.random() < 0.2:
+                s.later_remove(spec.profile, number, dev.ST_NOT_FOUND)
+        s.run(limit=2)
+
+        w.comment("the same numbers inserted again, larger, with a delete of another rule after every fifth")
+        removed = set(victims)
+        for index, number in enumerate(victims):
+            profile = 0 if number < 2048 else 1
+            s.later_add(Spec(profile, number, shaped(rng.choice((8, 20, 30, 40)), index)))
+            if index % 5 == 4:
+                other = rng.choice([n for n in s.specs if n not in removed and s.specs[n].profile == profile])
+                removed.add(other)
+                s.later_remove(profile, other)
+        s.run(limit=2)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 HAZARD_CASES = {
+    "hazard_delete_burst": case_delete_burst,
     "hazard_expander": case_expander,
     "hazard_move_every_cycle": case_move_every_cycle,
     "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),

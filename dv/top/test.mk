@@ -81,10 +81,11 @@ TOP_SEED_profile_soak := 45
 
 # command overlap hazards: a chain's blocks deleted, one rule number churned, both sides of a gap, a full
 # region, four profiles under held ports, one block looked up in every cycle of its moves, rules that wait
-# for their counting pass, reset swept over a chain, and a random soak on three seeds, with the lookups
-# aimed at the rules that the commands change
+# for their counting pass, bursts of deletes, reset swept over a chain, and a random soak on three seeds,
+# with the lookups aimed at the rules that the commands change
 HAZARD_CASES := hazard_chain_delete hazard_same_rule hazard_gap_sides hazard_full_pair hazard_profiles \
-	hazard_move_every_cycle hazard_expander hazard_reset_sweep hazard_soak_s1 hazard_soak_s2 hazard_soak_s3
+	hazard_move_every_cycle hazard_expander hazard_delete_burst hazard_reset_sweep hazard_soak_s1 hazard_soak_s2 \
+	hazard_soak_s3
 TOP_CASES += $(HAZARD_CASES)
 TOP_TESTS += $(addprefix top_,$(HAZARD_CASES))
 TESTS += $(addprefix top_,$(HAZARD_CASES))
@@ -100,6 +101,7 @@ TOP_SEED_hazard_soak_s1 := 58
 TOP_SEED_hazard_soak_s2 := 59
 TOP_SEED_hazard_soak_s3 := 60
 TOP_SEED_hazard_expander := 61
+TOP_SEED_hazard_delete_burst := 62
 
 # lookups aimed at the commands in flight go on while a command hangs, so the transfer watchdog cannot
 # fire, and each of these runs has a cycle limit of about three times its length instead
@@ -110,6 +112,7 @@ TOP_ARGS_hazard_full_pair := +always_ready +cycle_limit=250000
 TOP_ARGS_hazard_profiles := +always_ready +cycle_limit=1000000
 TOP_ARGS_hazard_move_every_cycle := +always_ready +cycle_limit=200000
 TOP_ARGS_hazard_expander := +always_ready +cycle_limit=200000
+TOP_ARGS_hazard_delete_burst := +always_ready +cycle_limit=300000
 TOP_ARGS_hazard_reset_sweep := +always_ready +cycle_limit=1500000
 TOP_ARGS_hazard_soak_s1 := +always_ready +cycle_limit=1200000
 TOP_ARGS_hazard_soak_s2 := +cycle_limit=1000000
