@@ -720,6 +720,13 @@ class HazardScenario(OverlapScenario):
             if outcome.beat != expected:
                 raise AssertionError("command %d differs from its plan" % w.version)
             outcomes.append(outcome)
+
+        # the commands can all be done before a stall ends, and the testbench times the results of the
+        # lookups taken after it, so lookups queued behind the stall follow the commands
+        pool = [key for plan in commands for key in plan[4]]
+        if pool and any(plan[0] == "stall" for plan in plans):
+            for index in range(40):
+                self.lookup(*pool[index * len(pool) // 40])
         w.focus_keys = []
         w.sync()
         if sweep:
