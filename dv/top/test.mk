@@ -103,8 +103,8 @@ TOP_SEED_hazard_soak_s3 := 60
 TOP_SEED_hazard_expander := 61
 TOP_SEED_hazard_delete_burst := 62
 
-# lookups aimed at the commands in flight go on while a command hangs, so the transfer watchdog cannot
-# fire, and each of these runs has a cycle limit of about three times its length instead
+# in most of these runs the lookups aimed at the commands in flight go on while a command hangs, so the
+# transfer watchdog cannot fire, and every run here has a cycle limit of about three times its length
 TOP_ARGS_hazard_chain_delete := +always_ready +cycle_limit=400000
 TOP_ARGS_hazard_same_rule := +always_ready +cycle_limit=300000
 TOP_ARGS_hazard_gap_sides := +always_ready +cycle_limit=200000
