@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import itertools
 import os
 import sys
 
@@ -8,8 +9,10 @@ from ila_model import cases, overlap_cases  # noqa: E402
 from ila_model import device as dev  # noqa: E402
 from ila_model import encodings as enc  # noqa: E402
 from ila_model.__main__ import main  # noqa: E402
-from ila_model.casefile import field_vector  # noqa: E402
-from ila_model.cases import Scenario, ctrl_value, encoded, prf, range_register, select_registers  # noqa: E402
+from ila_model.casefile import clone, field_vector  # noqa: E402
+from ila_model.overlap_cases import GROUP_CARE, OverlapScenario, Spec, shaped, span, strings  # noqa: E402
+from ila_model.cases import (WIDE_FIELDS, WIDE_GROUP_CARE, WIDE_SELECTS, Scenario, ctrl_value, encoded,  # noqa: E402
+                              prf, range_register, select_registers)
 
 SEED_EDGES = 0x5EED0101
 SEED_PRIORITY = 0x5EED0102
@@ -487,8 +490,1043 @@ CASES = {
     "stall_update": case_stall_update,
 }
 
+# command overlap hazards, with the lookups aimed at the rules that the commands in flight change
+
+# focus keys are followed from this many versions before their command to this many after it, and a
+# command brings at most HAZARD_KEYS of them
+HAZARD_AHEAD = 8
+HAZARD_AFTER = 32
+HAZARD_KEYS = 48
+COMMAND_STEPS = ("add", "remove", "raw")
+
+
+class WideSpec(Spec):
+    """Rule of three prefix fields with its group in key word 3."""
+
+    @property
+    def count(self):
+        total = 1
+        for bounds in self.ranges:
+            total *= len(strings(bounds))
+        return total
+
+    def words(self, first, second, third=0):
+        return {0: first & 0xFFFF, 1: second & 0xFFFF, 2: third & 0xFFFF, 3: self.group}
+
+    def probes(self, limit=None):
+        spans = [[span(s) for s in strings(bounds)] for bounds in self.ranges]
+        corners = [tuple(zip(*combination)) for combination in itertools.product(*spans)]
+        if limit is not None and len(corners) > limit:
+            step = len(corners) / float(limit)
+            corners = [corners[int(i * step)] for i in range(limit)] + [corners[-1]]
+        out = []
+        for low, high in corners:
+            out.append(self.words(*low))
+            if high != low:
+                out.append(self.words(*high))
+        lows = [low for low, _ in self.ranges]
+        for field in range(3):
+            for value in (self.ranges[field][0] - 1, self.ranges[field][1] + 1):
+                if 0 <= value <= 65535:
+                    point = list(lows)
+                    point[field] = value
+                    out.append(self.words(*point))
+        out.append({0: lows[0], 1: lows[1], 2: lows[2], 3: self.group ^ 0x8000})
+        return out
+
+
+def rule_pattern(spec):
+    if isinstance(spec, WideSpec):
+        return spec.group << 48, WIDE_GROUP_CARE
+    return spec.group << 32, GROUP_CARE
+
+
+def rule_beats(spec, action=0):
+    value, care = rule_pattern(spec)
+    return dev.insert_beats(spec.profile, spec.number, (list(spec.ranges) + [(0, 0)] * 3)[:3], action, value, care)
+
+
+def target(kind, item):
+    """Profile and rule number of a planned command."""
+    if kind == "add":
+        return item.profile, item.number
+    if kind == "remove":
+        return item
+    return (item[0] >> 4) & 3, (item[0] >> 8) & 0x1FFF
+
+
+class HazardScenario(OverlapScenario):
+    """Commands planned on a copy of the model, then written back to back with focus keys of their own."""
+
+    def __init__(self, title, seed):
+        super().__init__(title, seed)
+        self.steps = []
+
+    def add(self, spec, status=dev.ST_OK):
+        value, care = rule_pattern(spec)
+        outcome = self.insert(spec.profile, spec.number, spec.ranges, value=value, care=care)
+        self.expect(outcome.status, status, "insert of rule %d" % spec.number)
+        if status == dev.ST_OK:
+            self.specs[spec.number] = spec
+        return outcome
+
+    def later_add(self, spec, status=dev.ST_OK):
+        self.steps.append(("add", spec, status))
+        return spec
+
+    def later_remove(self, profile, number, status=dev.ST_OK):
+        self.steps.append(("remove", (profile, number), status))
+
+    def later_raw(self, beats, status):
+        self.steps.append(("raw", beats, status))
+
+    def later_port(self, kind, cycles):
+        self.steps.append((kind, cycles, None))
+
+    def packed(self, profile, first, last, step, size, start=None, variant=0):
+        """Blocks of one size every step rule numbers over a range."""
+        specs = []
+        number = first + step // 2 if start is None else start
+        while number <= last:
+            specs.append(Spec(profile, number, shaped(size, variant + number)))
+            number += step
+        for spec in specs:
+            self.add(spec)
+        return specs
+
+    def trial(self, spec):
+        """Outcome of an insert on a copy of the model as it stands after the planned steps."""
+        twin = clone(self.writer.device)
+        for kind, item, _ in self.steps:
+            if kind == "add":
+                twin.command(rule_beats(item))
+            elif kind == "remove":
+                twin.command(dev.delete_beats(*item))
+            elif kind == "raw":
+                twin.command(item)
+        outcome = twin.command(rule_beats(spec))
+        return outcome, twin
+
+    def touched_keys(self, twin, before, present, beats, outcome, limit):
+        profile = (beats[0] >> 4) & 3
+        number = (beats[0] >> 8) & 0x1FFF
+        merged = sorted(set(before) | set(twin.order[profile]) | {number})
+        index = merged.index(number)
+        numbers = [number] + sorted(outcome.moved, key=lambda n: abs(n - number))
+        numbers += [merged[i] for i in (index - 1, index + 1) if 0 <= i < len(merged)]
+        keys = []
+        seen = set()
+        for other in numbers:
+            spec = present.get(other)
+            if other == number and beats[0] & 0xF == dev.OP_INSERT:
+                spec = self.pending
+            if spec is None:
+                continue
+            for words in spec.probes(limit):
+                image = (spec.profile, tuple(sorted(words.items())))
+                if image not in seen:
+                    seen.add(image)
+                    keys.append((spec.profile, words))
+        return keys[:HAZARD_KEYS]
+
+    def run(self, limit=4, sweep=True):
+        """Write the planned steps back to back and return the outcomes of the commands."""
+        w = self.writer
+        steps, self.steps = self.steps, []
+        w.sync()
+        twin = clone(w.device)
+
+        # the testbench aims lookups at the command after the last header too, so the run opens with a
+        # refused delete that has no keys, and no lookup of the run before takes a key of this run
+        targets = [target(kind, item) for kind, item, _ in steps if kind in COMMAND_STEPS]
+        profiles = [t[0] for t in targets] + list(range(dev.NUM_PROFILES))
+        profile = next(p for p in profiles if twin.profiles[p].enabled)
+        named = {t[1] for t in targets}
+        low, high = twin.profiles[profile].region
+        absent = next(n for n in range(low, high + 1) if n not in twin.rules and n not in named)
+        steps.insert(0, ("remove", (profile, absent), dev.ST_NOT_FOUND))
+        present = dict(self.specs)
+        plans = []
+        comments = []
+        for kind, item, status in steps:
+            if kind not in COMMAND_STEPS:
+                plans.append((kind, item, None, None, None))
+                continue
+            if kind == "raw":
+                self.pending = None
+                beats = item
+            elif kind == "add":
+                self.pending = item
+                item.action = (0xA7E << 52) | (item.profile << 48) | (item.number << 16) | self.rng.randrange(1 << 16)
+                beats = rule_beats(item, item.action)
+            else:
+                self.pending = None
+                beats = dev.delete_beats(*item)
+            profile = (beats[0] >> 4) & 3
+            before = list(twin.order[profile])
+            outcome = twin.command(beats)
+            if outcome.status != status:
+                raise AssertionError("command %d of the plan gives %s, the case needs %s" % (
+                    len(plans), dev.STATUS_NAMES[outcome.status], dev.STATUS_NAMES[status]))
+            keys = []
+            if plans and kind != "raw":
+                keys = self.touched_keys(twin, before, present, beats, outcome, limit)
+            if outcome.moved:
+                rule = twin.rules[item.number]
+                blocks = ", ".join("%d by %+d" % (n, twin.rules[n].base - outcome.moved[n][0])
+                                   for n in sorted(outcome.moved))
+                comments.append("rule %d at [%d, %d] moves %d entries: %s" % (
+                    item.number, rule.base, rule.end, outcome.moves, blocks))
+            if outcome.status == dev.ST_OK:
+                if kind == "add":
+                    present[item.number] = item
+                else:
+                    present.pop(item[1])
+            plans.append((kind, item, beats, outcome.beat, keys))
+
+        for line in comments:
+            w.comment(line)
+        w.focus()
+        base = w.version
+        commands = [plan for plan in plans if plan[2] is not None]
+        ready = 0
+        outcomes = []
+        for kind, item, beats, expected, _ in plans:
+            if kind == "hold":
+                w.hold(item)
+                continue
+            if kind == "stall":
+                w.stall(item)
+                continue
+            if kind == "idle":
+                w.idle(item)
+                continue
+            while ready < len(commands) and base + ready + 1 - HAZARD_AHEAD <= w.version:
+                for profile, words in commands[ready][4]:
+                    w.focus_key(profile, field_vector(words), base + ready + 1, HAZARD_AFTER)
+                ready += 1
+            if kind == "raw":
+                outcome = w.cmd(item)
+            elif kind == "add":
+                value, care = rule_pattern(item)
+                outcome = self.insert(item.profile, item.number, item.ranges, action=item.action, value=value,
+                                      care=care)
+                if outcome.status == dev.ST_OK:
+                    self.specs[item.number] = item
+            else:
+                outcome = self.delete(*item)
+                if outcome.status == dev.ST_OK:
+                    self.specs.pop(item[1])
+            if outcome.beat != expected:
+                raise AssertionError("command %d differs from its plan" % w.version)
+            outcomes.append(outcome)
+
+        # the commands can all be done before a stall ends, and the testbench times the results of the
+        # lookups taken after it, so lookups queued behind the stall follow the commands
+        pool = [key for plan in commands for key in plan[4]]
+        if pool and any(plan[0] == "stall" for plan in plans):
+            for index in range(40):
+                self.lookup(*pool[index * len(pool) // 40])
+        w.focus_keys = []
+        w.sync()
+        if sweep:
+            self.sweep(list(self.specs.values()))
+        return outcomes
+
+
+SEED_CHAIN_DELETE = 0x5EED0301
+
+
+def moved_by(outcome, twin, number):
+    return twin.rules[number].base - outcome.moved[number][0]
+
+
+# deletes and new inserts of blocks that a move chain is carrying
+
+def case_chain_delete(seed=SEED_CHAIN_DELETE):
+    s = HazardScenario("deletes of blocks that an insert's move chain carries, nearest, middle and farthest", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1), 2: (2, 2), 3: (3, 3)})
+    s.packed(0, 0, 1023, 40, 30)
+    for number in range(1044, 1500, 40):
+        s.add(Spec(1, number, shaped(30, number)))
+    for number in range(1530, 2048, 30):
+        s.add(Spec(1, number, shaped(30, number)))
+    s.packed(2, 2048, 3071, 32, 30)
+    s.packed(3, 3072, 4095, 32, 24)
+    w.sync()
+
+    w.comment("upward chain of five blocks, then the nearest, the farthest and a middle block deleted")
+    new = Spec(0, 520, shaped(60, 1), group=540)
+    outcome, twin = s.trial(new)
+    if sorted(outcome.moved) != [540, 580, 620, 660, 700] or moved_by(outcome, twin, 700) >= 30:
+        raise AssertionError("rule 520 does not move five blocks up, the last in part")
+    s.later_add(new)
+    s.later_remove(0, 540)
+    s.later_remove(0, 700)
+    s.later_remove(0, 620)
+    s.later_add(Spec(0, 620, shaped(12, 3)))
+    s.later_add(Spec(0, 700, shaped(60, 5)))
+    s.later_add(Spec(0, 540, shaped(30, 7)), dev.ST_OK)
+    s.run()
+
+    w.comment("downward chain, then the block of the previous rule and the farthest block deleted and "
+              "inserted again")
+    new = Spec(1, 1505, shaped(40, 2), group=1484)
+    outcome, twin = s.trial(new)
+    if not outcome.moved or any(moved_by(outcome, twin, n) >= 0 for n in outcome.moved):
+        raise AssertionError("rule 1505 does not move blocks down only")
+    farthest = min(outcome.moved)
+    s.later_add(new)
+    s.later_remove(1, 1484)
+    s.later_remove(1, farthest)
+    s.later_add(Spec(1, 1484, shaped(40, 9), group=1483))
+    s.later_add(Spec(1, farthest, shaped(36, 11)))
+    s.run()
+
+    w.comment("shortfall split over both sides, then one block on each side deleted and replaced")
+    new = Spec(2, 2570, shaped(60, 4), group=2576)
+    outcome, twin = s.trial(new)
+    ups = [n for n in outcome.moved if moved_by(outcome, twin, n) > 0]
+    downs = [n for n in outcome.moved if moved_by(outcome, twin, n) < 0]
+    if not ups or not downs:
+        raise AssertionError("rule 2570 does not move blocks both ways")
+    s.later_add(new)
+    s.later_remove(2, min(ups))
+    s.later_remove(2, max(downs))
+    s.later_add(Spec(2, min(ups), shaped(30, 13)))
+    s.later_add(Spec(2, max(downs), shaped(45, 15)), dev.ST_FULL)
+    s.later_add(Spec(2, max(downs), shaped(30, 15)))
+    s.run()
+
+    w.comment("a second insert whose chain carries the block of the first, which is then deleted")
+    first = Spec(3, 3550, shaped(40, 6), group=3568)
+    second = Spec(3, 3560, shaped(40, 8), group=3550)
+    s.later_add(first)
+    outcome, twin = s.trial(second)
+    if 3550 not in outcome.moved:
+        raise AssertionError("rule 3560 does not move rule 3550")
+    nearest = max(n for n in outcome.moved if n != 3550)
+    s.later_add(second)
+    s.later_remove(3, 3550)
+    s.later_remove(3, nearest)
+    s.later_add(Spec(3, 3550, shaped(8, 5)))
+    s.later_add(Spec(3, nearest, shaped(60, 3)))
+    s.run()
+
+    w.comment("the four chains again at once with the completion port held")
+    s.later_port("hold", 2500)
+    s.later_add(Spec(0, 521, shaped(60, 17), group=540))
+    s.later_remove(0, 540)
+    s.later_add(Spec(1, 1506, shaped(40, 19), group=1484))
+    s.later_remove(1, 1484)
+    s.later_remove(2, 2570)
+    s.later_add(Spec(2, 2571, shaped(60, 21)))
+    s.later_add(Spec(3, 3553, shaped(30, 23)))
+    s.later_remove(3, 3560)
+    s.later_remove(2, 2571)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_SAME_RULE = 0x5EED0302
+
+
+# one rule number inserted, deleted and inserted again while the earlier commands are still in flight
+
+def case_same_rule(seed=SEED_SAME_RULE):
+    s = HazardScenario("one rule number inserted and deleted back to back, with and without move chains", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1)})
+    s.packed(0, 0, 1023, 32, 24)
+    s.packed(1, 1024, 2047, 32, 24)
+    w.sync()
+
+    w.comment("an insert with a move chain, its delete, and the number inserted again at once")
+    new = Spec(0, 500, shaped(60, 1), group=528)
+    if not s.trial(new)[0].moved:
+        raise AssertionError("rule 500 moves nothing")
+    s.later_add(new)
+    s.later_remove(0, 500)
+    s.later_add(Spec(0, 500, shaped(12, 3), group=528))
+    s.later_remove(0, 464)
+    s.later_add(Spec(0, 500, shaped(4, 5)), dev.ST_EXISTS)
+    s.later_add(Spec(0, 465, shaped(40, 7), group=496))
+    s.run()
+
+    w.comment("EXISTS and NOT_FOUND decided against the command just before")
+    s.later_add(Spec(0, 700, shaped(30, 9)))
+    s.later_add(Spec(0, 700, shaped(8, 11)), dev.ST_EXISTS)
+    s.later_remove(0, 700)
+    s.later_remove(0, 700, dev.ST_NOT_FOUND)
+    s.later_add(Spec(0, 700, shaped(40, 13), group=720))
+    s.later_remove(0, 700)
+    s.later_add(Spec(0, 700, shaped(1, 15), group=720))
+    s.run()
+
+    w.comment("a present rule deleted and inserted again at once, larger, so that it moves its neighbours")
+    for number, size, group in ((144, 60, 176), (176, 90, 208), (144, 1, 144), (176, 24, 176)):
+        s.later_remove(0, number)
+        s.later_add(Spec(0, number, shaped(size, number + size), group=group))
+    s.run()
+
+    w.comment("insert and delete of one number with a growing distance between their headers")
+    for cycles in (0, 6, 7, 8, 9, 10, 12, 14, 17, 21, 26, 33, 41, 60, 100, 180):
+        s.later_add(Spec(1, 1300, shaped(6, cycles), group=1328))
+        s.later_port("idle", cycles)
+        s.later_remove(1, 1300)
+    s.run()
+    for cycles in (0, 7, 8, 10, 14, 21, 33, 60, 180, 400):
+        s.later_add(Spec(1, 1500, shaped(60, cycles), group=1520))
+        s.later_port("idle", cycles)
+        s.later_remove(1, 1500)
+        s.later_port("idle", cycles // 2)
+        s.later_add(Spec(1, 1500, shaped(2, cycles)))
+        s.later_remove(1, 1488)
+        s.later_add(Spec(1, 1488, shaped(24, cycles)))
+        s.later_remove(1, 1500)
+    s.run()
+
+    w.comment("an insert refused FULL, the delete of its number, and the number taken by a rule that fits")
+    s.later_add(Spec(1, 1210, shaped(900 - 4 * 30, 1)), dev.ST_FULL)
+    s.later_remove(1, 1210, dev.ST_NOT_FOUND)
+    s.later_add(Spec(1, 1210, shaped(120, 3), group=1232))
+    s.later_remove(1, 1210)
+    s.run()
+
+    w.comment("the same churn of one number with the completion port held")
+    s.later_port("hold", 3000)
+    for turn in range(3):
+        s.later_add(Spec(0, 300, shaped(60, turn), group=304))
+        s.later_remove(0, 300)
+        s.later_add(Spec(0, 300, shaped(8, turn), group=304))
+        s.later_add(Spec(0, 300, shaped(8, turn)), dev.ST_EXISTS)
+        s.later_remove(0, 300)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_GAP_SIDES = 0x5EED0303
+
+
+# inserts that take one free run from both of its ends before the first of them is committed
+
+def case_gap_sides(seed=SEED_GAP_SIDES):
+    s = HazardScenario("inserts on both sides of one free run, then inserts that need the entries just taken", seed)
+    w = s.writer
+    s.layout({0: (0, 0), 1: (1, 1)})
+    for number, size in ((20, 12), (100, 30), (400, 30), (700, 30), (1000, 20)):
+        s.add(Spec(0, number, shaped(size, number)))
+    s.add(Spec(1, 1480, shaped(870, 1)))
+    s.add(Spec(1, 2047, shaped(16, 2)))
+    w.sync()
+
+    def placed(outcome, twin, number):
+        rule = twin.rules[number]
+        return rule.base, rule.end
+
+    w.comment("rules at both ends of the run between rules 100 and 400, one that fills the rest exactly, and two "
+              "that need a move")
+    s.later_add(Spec(0, 101, shaped(60, 101), group=400))
+    s.later_add(Spec(0, 399, shaped(60, 399)))
+    middle = Spec(0, 250, shaped(150, 250))
+    outcome, twin = s.trial(middle)
+    if placed(outcome, twin, 101)[0] != 115 or placed(outcome, twin, 399)[1] != 384:
+        raise AssertionError("rules 101 and 399 are not at the ends of the run")
+    if outcome.moved or placed(outcome, twin, 250) != (175, 324):
+        raise AssertionError("rule 250 does not fill the middle of the run")
+    s.later_add(middle)
+    s.later_add(Spec(0, 251, shaped(1, 251)))
+    s.later_add(Spec(0, 398, shaped(4, 398)))
+    s.run()
+
+    w.comment("both rules at the ends deleted, and a larger rule placed at once over the entries of the first")
+    s.later_remove(0, 101)
+    s.later_remove(0, 399)
+    new = Spec(0, 102, shaped(120, 3))
+    if not s.trial(new)[0].moved:
+        raise AssertionError("rule 102 moves nothing")
+    s.later_add(new)
+    s.later_add(Spec(0, 399, shaped(30, 5)))
+    s.run()
+
+    w.comment("three inserts in one run, the last needing the entries that the first two took")
+    s.later_add(Spec(0, 701, shaped(120, 9)))
+    s.later_add(Spec(0, 999, shaped(120, 11), group=1000))
+    middle = Spec(0, 850, shaped(60, 13), group=999)
+    outcome, twin = s.trial(middle)
+    if not {701, 999} & set(outcome.moved):
+        raise AssertionError("rule 850 moves neither rule 701 nor rule 999")
+    s.later_add(middle)
+    s.later_add(Spec(0, 851, shaped(12, 15), group=999))
+    s.run()
+
+    w.comment("a rule that fills the last run of the region, then one whose chain moves it down at once, then "
+              "the region refilled exactly")
+    outcome, twin = s.trial(Spec(1, 1950, shaped(117, 1)))
+    if outcome.status != dev.ST_OK or outcome.moved or placed(outcome, twin, 1950) != (1915, 2031):
+        raise AssertionError("rule 1950 does not fill the run below rule 2047")
+    s.later_add(Spec(1, 1950, shaped(117, 1), group=2047))
+    follower = Spec(1, 2000, shaped(8, 3), group=2047)
+    if 1950 not in s.trial(follower)[0].moved:
+        raise AssertionError("rule 2000 does not move rule 1950")
+    s.later_add(follower)
+    s.run()
+    s.later_remove(1, 1950)
+    s.later_add(Spec(1, 1481, shaped(100, 5)))
+    s.later_add(Spec(1, 1482, shaped(32, 7)), dev.ST_FULL)
+    s.later_add(Spec(1, 1482, shaped(30, 7)))
+    s.later_add(Spec(1, 1483, shaped(1, 7)), dev.ST_FULL)
+    s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_FULL_PAIR = 0x5EED0304
+
+
+# a region with no free entry, then refusals, deletes and inserts that need exactly the entries freed
+
+def case_full_pair(seed=SEED_FULL_PAIR):
+    s = HazardScenario("a region with no free entry, with FULL decided against the delete just before or after", seed)
+    w = s.writer
+    s.layout({0: (0, 0)})
+    s.packed(0, 0, 1023, 32, 32)
+
+    def full():
+        if w.device.free(0) != 0:
+            raise AssertionError("region of profile 0 has %d free entries" % w.device.free(0))
+
+    full()
+    w.comment("an insert refused FULL, then a delete, then the same insert and one that fills the rest")
+    s.later_add(Spec(0, 100, shaped(4, 1), group=144), dev.ST_FULL)
+    s.later_remove(0, 112)
+    s.later_add(Spec(0, 100, shaped(4, 1), group=144))
+    s.later_add(Spec(0, 101, shaped(28, 3)))
+    s.later_add(Spec(0, 102, shaped(1, 5)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("a delete, then a rule far from the freed entries that moves them over a dozen blocks")
+    new = Spec(0, 700, shaped(32, 7))
+    s.later_remove(0, 304)
+    outcome, _ = s.trial(new)
+    if len(outcome.moved) < 10:
+        raise AssertionError("rule 700 moves %d blocks" % len(outcome.moved))
+    s.later_add(new)
+    s.later_add(Spec(0, 701, shaped(1, 9)), dev.ST_FULL)
+    s.later_remove(0, 700)
+    s.later_add(Spec(0, 304, shaped(32, 11)))
+    s.run()
+    full()
+
+    w.comment("two deletes, EXISTS and the delete of the rule between them, and one rule that needs the entries "
+              "of all three")
+    s.later_remove(0, 496)
+    s.later_remove(0, 560)
+    s.later_add(Spec(0, 528, shaped(64, 13)), dev.ST_EXISTS)
+    s.later_remove(0, 528)
+    s.later_add(Spec(0, 528, shaped(96, 13)))
+    s.later_add(Spec(0, 529, shaped(1, 15)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("a delete, a long insert, a second delete, and a rule that needs what both left")
+    s.later_remove(0, 48)
+    s.later_add(Spec(0, 881, shaped(24, 17)))
+    s.later_remove(0, 976)
+    s.later_add(Spec(0, 401, shaped(40, 19)))
+    s.later_add(Spec(0, 402, shaped(1, 21)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("EXISTS, the delete of that rule, and the number inserted again larger by the free entries")
+    s.later_remove(0, 656)
+    s.later_add(Spec(0, 624, shaped(1, 23)), dev.ST_EXISTS)
+    s.later_remove(0, 624)
+    s.later_add(Spec(0, 624, shaped(64, 25)))
+    s.later_add(Spec(0, 625, shaped(1, 25)), dev.ST_FULL)
+    s.run()
+    full()
+
+    w.comment("the same pairs with the completion port held")
+    s.later_port("hold", 2500)
+    for turn, number in enumerate((208, 784, 16)):
+        s.later_add(Spec(0, number + 1, shaped(2, turn)), dev.ST_FULL)
+        s.later_remove(0, number)
+        s.later_add(Spec(0, number + 1, shaped(2, turn)))
+        s.later_add(Spec(0, number, shaped(30, turn)))
+        s.later_add(Spec(0, number + 2, shaped(1, turn)), dev.ST_FULL)
+    s.run()
+    full()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_PROFILES = 0x5EED0305
+
+
+# move chains of four profiles in flight together, with both output ports held
+
+def case_profiles(seed=SEED_PROFILES):
+    s = HazardScenario("move chains of four profiles interleaved, with the completion and result ports held", seed)
+    w = s.writer
+    rng = s.rng
+    s.layout({0: (0, 1), 1: (2, 3), 2: (4, 5), 3: (6, 7)})
+    for profile in range(4):
+        s.packed(profile, 2048 * profile, 2048 * profile + 2047, 32, 30, variant=profile)
+    w.sync()
+
+    def chain_insert(profile, size, numbers):
+        """An absent number whose insert moves blocks, the blocks next to the region end first."""
+        low = 2048 * profile
+        for _ in range(200):
+            number = rng.choice(numbers) if numbers else rng.randrange(low, low + 2048)
+            if number in s.specs or any(kind == "add" and item.number == number for kind, item, _ in s.steps):
+                continue
+            spec = Spec(profile, number, shaped(size, number))
+            outcome, _ = s.trial(spec)
+            if outcome.status == dev.ST_OK and outcome.moved:
+                s.later_add(spec)
+                return sorted(outcome.moved)
+        raise AssertionError("no insert with a move chain in profile %d" % profile)
+
+    w.comment("each profile in turn: an insert with a move chain, then a delete of a block it carries")
+    for turn in range(3):
+        if turn == 1:
+            s.later_port("hold", 2500)
+        if turn == 2:
+            s.later_port("stall", 600)
+        carried = {}
+        for profile in rng.sample(range(4), 4):
+            ends = [2048 * profile + offset for offset in (2000, 2030, 2040, 10, 20)]
+            carried[profile] = chain_insert(profile, rng.choice((30, 45, 60)), ends if turn == 0 else None)
+        for profile in rng.sample(range(4), 4):
+            s.later_remove(profile, rng.choice(carried[profile]))
+        s.run(limit=3)
+
+    w.comment("the same with the ports held together and deletes first, so that the inserts fill the freed entries")
+    s.later_port("hold", 1500)
+    s.later_port("stall", 300)
+    for profile in range(4):
+        victims = rng.sample(sorted(n for n in s.specs if s.specs[n].profile == profile), 2)
+        for number in victims:
+            s.later_remove(profile, number)
+    for profile in (3, 1, 2, 0):
+        chain_insert(profile, 60, None)
+        chain_insert(profile, 30, None)
+    s.run(limit=3)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_RESET_SWEEP = 0x5EED0306
+
+# lookups streamed after the commands, each turn longer, so that the reset falls later in the chain
+RESET_SWEEP = (1, 4, 9, 16, 30, 50, 80, 120, 170, 240, 330, 440, 570, 730, 920, 1150, 1420, 1740, 2100, 2500,
+               2950, 3450, 4000, 4700, 5500, 6500)
+
+
+# reset at a sweep of cycles across an insert's move chain and the commands queued behind it
+
+def case_reset_sweep(seed=SEED_RESET_SWEEP):
+    s = HazardScenario("reset at a sweep of cycles across a move chain and the commands queued behind it", seed)
+    w = s.writer
+    regions = {0: (0, 0), 1: (1, 1)}
+    layout = [Spec(0, number, shaped(40, number)) for number in range(24, 1024, 48)]
+    layout += [Spec(1, number, shaped(20, number)) for number in range(1074, 2048, 100)]
+    chain = Spec(0, 500, shaped(60, 1), group=504)
+    flight = [chain, Spec(0, 610, shaped(30, 3)), Spec(1, 1300, shaped(90, 5)), Spec(0, 30, shaped(6, 7))]
+    s.layout(regions)
+    s.keys(layout + flight, limit=6)
+
+    for turn, length in enumerate(RESET_SWEEP):
+        held = turn % 4 == 2
+        stalled = turn % 4 == 3
+        if stalled:
+            w.comment("turn %d: reset %d cycles into a result-port stall that holds 15 lookups" % (turn, length))
+        else:
+            w.comment("turn %d: reset after %d streamed lookups%s" % (
+                turn, length, ", completions held" if held else ""))
+        if turn:
+            s.layout(regions)
+        for spec in layout:
+            s.add(spec)
+        w.sync()
+        if held:
+            w.hold(100000)
+        if stalled:
+            w.stall(length + 1000)
+        outcome = s.add(chain)
+        if turn == 0:
+            w.comment("rule 500 moves %d blocks with %d entry moves" % (len(outcome.moved), outcome.moves))
+        s.remove(0, sorted(outcome.moved)[len(outcome.moved) // 2])
+        s.add(flight[1])
+        s.add(flight[2])
+        s.remove(0, 504)
+        # the reset waits until every command has been offered, and the fifth header waits for the first
+        # completion, so three more commands go only ahead of the long streams
+        if length >= 2500 and not held and not stalled:
+            s.add(flight[3])
+            s.remove(0, 610)
+            s.remove(1, 1274)
+        if stalled:
+            # no more lookups than the limit and the one offered, so that the reset need not wait for them
+            w.stream(16)
+            w.idle(length)
+        else:
+            w.stream(length)
+        w.reset(1 + turn % 3)
+        s.specs = {}
+
+        w.comment("a transfer on every port in the first cycle out of reset")
+        w.cfg(prf(3, dev.PRF_BUDGET), 100 + turn)
+        w.rd(dev.REG_CMD_OK)
+        s.lookup(0, chain.probes()[0])
+        s.add(Spec(0, 500, shaped(4, 1)), dev.ST_PROFILE)
+        w.sync()
+        for address in (dev.REG_STATUS, dev.REG_ERROR, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES,
+                        prf(0, dev.PRF_CTRL), prf(3, dev.PRF_BUDGET)):
+            w.rd(address)
+        w.sync()
+
+        w.comment("same settings again, nothing of the old table matches and rules are placed as in an empty table")
+        s.layout(regions)
+        for spec in layout[::4] + flight:
+            for words in spec.probes(2):
+                s.lookup(spec.profile, words)
+        w.sync()
+        s.remove(0, 500, dev.ST_NOT_FOUND)
+        outcome = s.add(chain)
+        if outcome.moves:
+            raise AssertionError("rule 500 moves entries in an empty table")
+        s.sweep([chain])
+        s.remove(0, 500)
+        s.disable(0)
+        s.disable(1)
+        w.sync()
+    return s
+
+
+SEED_SOAK = (0x5EED0307, 0x5EED0308, 0x5EED030A)
+SOAK_SIZES = (1, 2, 4, 6, 8, 9, 10, 12, 15, 16, 20, 24, 30, 40, 60, 90)
+SOAK_WEIGHTS = (3, 3, 3, 3, 3, 2, 2, 3, 2, 2, 3, 3, 3, 2, 2, 1)
+
+
+# random commands on three nearly full regions, weighted toward the rules that the last commands touched
+
+SOAK_REGIONS = ({0: (0, 0), 1: (1, 2), 2: (3, 3)}, {0: (0, 1), 1: (2, 3), 2: (4, 5), 3: (6, 7)})
+
+
+def case_soak(seed, regions=SOAK_REGIONS[0], fill=0.9, commands=360, chunk=45):
+    s = HazardScenario("random overlapped commands on nearly full regions, seed %#x" % seed, seed)
+    w = s.writer
+    rng = s.rng
+    s.layout(regions)
+    twin = clone(w.device)
+
+    def size():
+        return rng.choices(SOAK_SIZES, weights=SOAK_WEIGHTS)[0]
+
+    def spec_of(profile, number, group=None):
+        return Spec(profile, number, shaped(size(), rng.randrange(64)), group=group)
+
+    def bounds(profile):
+        return twin.profiles[profile].region
+
+    def absent(profile):
+        low, high = bounds(profile)
+        while True:
+            number = rng.randint(low, high)
+            if number not in twin.rules:
+                return number
+
+    def plan(kind, item):
+        if kind == "add":
+            outcome = twin.command(rule_beats(item))
+            s.later_add(item, outcome.status)
+        else:
+            outcome = twin.command(dev.delete_beats(*item))
+            s.later_remove(item[0], item[1], outcome.status)
+        return outcome
+
+    w.comment("regions filled to about %d%%" % round(100 * fill))
+    for profile, (first, last) in regions.items():
+        target = fill * 1024 * (last - first + 1)
+        low, high = bounds(profile)
+        while (high - low + 1) - twin.free(profile) < target:
+            spec = spec_of(profile, absent(profile))
+            if spec.count <= twin.free(profile):
+                plan("add", spec)
+    s.run(limit=2, sweep=False)
+    twin = clone(w.device)
+
+    last = None
+    for turn in range(commands):
+        profile = rng.choices((0, 1, 2, 3), weights=(4, 5, 4, 1 if 3 not in regions else 4))[0]
+        draw = rng.random()
+        mine = list(twin.order[profile])
+        if profile not in regions:
+            kind, number = "remove", rng.randrange(8192)
+            outcome = plan(kind, (3, number))
+        elif draw < 0.05:
+            # refusals that need no table state, between the commands that do
+            low, high = bounds(profile)
+            number = absent(profile)
+            outside = rng.choice([n for n in (low - 1, high + 1) if 0 <= n < dev.NUM_ENTRIES])
+            beats = rng.choice((
+                dev.delete_beats(profile, outside),
+                dev.insert_beats(profile, outside, [(1, 2), (3, 4), (0, 0)], 1),
+                dev.insert_beats(profile, number, [(9, 8), (0, 65535), (0, 0)], 2),
+                dev.insert_beats(profile, number, [(1, 2), (3, 4), (0, 0)], 3)[:6],
+                dev.delete_beats(profile, number) + [0],
+                [dev.header_beat(rng.choice((0, 3, 15)), profile, number)],
+            ))
+            s.later_raw(beats, twin.command(beats).status)
+            kind, outcome = "raw", None
+        elif last is not None and last[0] == profile and draw < 0.3:
+            # the rule that the last command inserted, deleted or moved
+            _, previous, moved = last
+            choice = rng.random()
+            if moved and choice < 0.4:
+                kind, number = "remove", rng.choice(moved)
+                outcome = plan(kind, (profile, number))
+            elif previous in twin.rules and choice < 0.7:
+                kind, number = "remove", previous
+                outcome = plan(kind, (profile, number))
+            else:
+                kind, number = "add", previous
+                outcome = plan(kind, spec_of(profile, number))
+        elif mine and (draw < 0.55 or twin.free(profile) < 30):
+            kind, number = "remove", rng.choice(mine)
+            outcome = plan(kind, (profile, number))
+        elif draw < 0.6:
+            kind, number = "remove", absent(profile)
+            outcome = plan(kind, (profile, number))
+        else:
+            kind, number = "add", absent(profile)
+            above = [n for n in mine if n > number]
+            group = above[0] if above and rng.random() < 0.3 else None
+            outcome = plan(kind, spec_of(profile, number, group))
+        if kind != "raw":
+            last = (profile, number, sorted(outcome.moved))
+        port = rng.random()
+        if port < 0.02:
+            s.later_port("hold", rng.randrange(200, 2500))
+        elif port < 0.04:
+            # the testbench times the results after one stall per run
+            if not any(kind == "stall" for kind, _, _ in s.steps):
+                s.later_port("stall", rng.randrange(20, 400))
+        elif port < 0.07:
+            s.later_port("idle", rng.randrange(1, 60))
+        if turn % chunk == chunk - 1:
+            s.run(limit=3, sweep=False)
+            twin = clone(w.device)
+    if s.steps:
+        s.run(limit=3, sweep=False)
+
+    # a rule that shares its group with a lower-numbered one can be shadowed whole, so only the rest
+    # must be reached
+    shadowed = {spec.number for spec in s.specs.values()
+                if any(other.group == spec.group and other.profile == spec.profile and other.number < spec.number
+                       for other in s.specs.values())}
+    s.sweep([spec for spec in s.specs.values() if spec.number not in shadowed])
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_MOVE_EVERY_CYCLE = 0x5EED0309
+
+# displacements of the watched block, around its size of 60 entries
+WATCHED_MOVES = (1, 59, 60, 61, 2, 30)
+
+
+# one block moved up and down by chosen displacements while every lookup is aimed at it
+
+def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
+    s = HazardScenario("one block moved by 1, m - 1, m, m + 1 and other entries, looked up in every cycle", seed)
+    w = s.writer
+    s.layout({0: (0, 0)})
+    watched = Spec(0, 500, shaped(60, 1))
+    # the block below is larger than any shortfall, so a downward split never costs less
+    for spec in (Spec(0, 400, shaped(120, 2)), watched, Spec(0, 990, shaped(400, 3)), Spec(0, 1023, shaped(30, 4))):
+        s.add(spec)
+    w.sync()
+    s.keys([watched])
+
+    def gap(below, above):
+        rules = w.device.rules
+        return rules[above].base - rules[below].end - 1
+
+    def moved(outcome, distance):
+        old = outcome.moved.get(500)
+        if old is None or w.device.rules[500].base - old[0] != distance:
+            raise AssertionError("rule 500 is not moved by %+d" % distance)
+
+    for turn, distance in enumerate(WATCHED_MOVES):
+        w.comment("rule 500 moved up by %d, then down by %d" % (distance, distance))
+        if turn == 2:
+            w.stall(400)
+        if turn == 3:
+            w.hold(1500)
+        outcomes = []
+        filler = 0
+        while True:
+            try:
+                ranges = shaped(gap(400, 500) - filler + distance, turn)
+                break
+            except ValueError:
+                filler += 1
+        if filler:
+            outcomes.append(s.add(Spec(0, 410, shaped(filler, turn))))
+        outcomes.append(s.add(Spec(0, 450, ranges, group=500)))
+        moved(outcomes[-1], distance)
+        outcomes.append(s.remove(0, 450))
+        if filler:
+            outcomes.append(s.remove(0, 410))
+        size = gap(500, 990) + distance
+        outcomes.append(s.add(Spec(0, 700, shaped(size, turn))))
+        moved(outcomes[-1], -distance)
+        outcomes.append(s.remove(0, 700))
+        s.stream_for(outcomes)
+        w.sync()
+    s.sweep(list(s.specs.values()))
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_EXPANDER = 0x5EED030B
+
+# prefix ranges whose strings are few but whose recursion runs through every level
+DEEP = {1: (32767, 32767), 2: (32767, 32768), 4: (32765, 32770), 30: (1, 65534)}
+
+
+# inserts whose counting pass outlasts the writes of the rule before, mixed with refusals decided after it
+
+def case_expander(seed=SEED_EXPANDER):
+    s = HazardScenario("rules of few entries and long counting passes, with EXISTS, FULL and BUDGET behind them",
+                       seed)
+    w = s.writer
+    rng = s.rng
+    s.setup(0, 0, 0, WIDE_FIELDS, WIDE_SELECTS, budget=65535)
+    s.setup(1, 1, 1, WIDE_FIELDS, WIDE_SELECTS)
+    w.sync()
+
+    def deep(profile, number, counts, group=None):
+        return WideSpec(profile, number, [DEEP[count] for count in counts], group=group)
+
+    for number in range(20, 1024, 40):
+        s.add(deep(0, number, (4, 4, 2)))
+    for number in range(1044, 2048, 80):
+        s.add(deep(1, number, (2, 4, 2)))
+    w.sync()
+
+    def absent(profile):
+        low = 1024 * profile
+        while True:
+            number = rng.randrange(low, low + 1024)
+            if number not in s.specs and all(kind != "add" or item.number != number for kind, item, _ in s.steps):
+                return number
+
+    for turn in range(2):
+        w.comment("run %d: one to eight entries each, refusals after long counts, deletes of the new rules%s" % (
+            turn, ", completions held" if turn else ""))
+        if turn:
+            s.later_port("hold", 2000)
+        added = []
+        for step in range(40):
+            kind = step % 5
+            if kind in (0, 2):
+                number = absent(0)
+                counts = rng.choice(((1, 1, 1), (2, 1, 1), (2, 2, 1), (2, 2, 2), (4, 2, 1), (1, 4, 2)))
+                above = [n for n in sorted(s.specs) if n > number and s.specs[n].profile == 0]
+                shared = above and counts == (1, 1, 1)
+                s.later_add(deep(0, number, counts, group=above[0] if shared else None))
+                added.append(number)
+            elif kind == 1:
+                present = [n for n in s.specs if s.specs[n].profile == 0]
+                s.later_add(deep(0, rng.choice(present), (30, 30, 2)), dev.ST_EXISTS)
+            elif kind == 3:
+                s.later_add(deep(0, absent(0), (30, 30, 2)), dev.ST_FULL)
+                s.later_add(deep(1, absent(1), (30, 30, 2)), dev.ST_BUDGET)
+            else:
+                s.later_remove(0, added.pop(rng.randrange(len(added))))
+        s.later_add(deep(0, absent(0), (4, 4, 2)))
+        s.run()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SEED_DELETE_BURST = 0x5EED030C
+
+
+# deletes back to back, whose commit changes need no write slot, then the numbers refilled at once
+
+def case_delete_burst(seed=SEED_DELETE_BURST):
+    s = HazardScenario("bursts of deletes and NOT_FOUND refusals, then the freed numbers inserted again", seed)
+    w = s.writer
+    rng = s.rng
+    s.layout({0: (0, 1), 1: (2, 2)})
+    s.packed(0, 0, 2047, 32, 20)
+    s.packed(1, 2048, 3071, 64, 12)
+    w.sync()
+
+    for turn in range(3):
+        w.comment("burst %d: deletes of both profiles in a random order%s" % (
+            turn, ", completions held" if turn == 1 else ""))
+        if turn == 1:
+            s.later_port("hold", 1200)
+        victims = rng.sample(sorted(s.specs), 40)
+        for number in victims:
+            spec = s.specs[number]
+            s.later_remove(spec.profile, number)
+            if rng.random() < 0.2:
+                s.later_remove(spec.profile, number, dev.ST_NOT_FOUND)
+        s.run(limit=2)
+
+        w.comment("the same numbers inserted again, larger, with a delete of another rule after every fifth")
+        removed = set(victims)
+        for index, number in enumerate(victims):
+            profile = 0 if number < 2048 else 1
+            s.later_add(Spec(profile, number, shaped(rng.choice((8, 20, 30, 40)), index)))
+            if index % 5 == 4:
+                other = rng.choice([n for n in s.specs if n not in removed and s.specs[n].profile == profile])
+                removed.add(other)
+                s.later_remove(profile, other)
+        s.run(limit=2)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+HAZARD_CASES = {
+    "hazard_delete_burst": case_delete_burst,
+    "hazard_expander": case_expander,
+    "hazard_move_every_cycle": case_move_every_cycle,
+    "hazard_soak_s1": lambda seed=SEED_SOAK[0]: case_soak(seed),
+    "hazard_soak_s2": lambda seed=SEED_SOAK[1]: case_soak(seed),
+    "hazard_soak_s3": lambda seed=SEED_SOAK[2]: case_soak(seed, SOAK_REGIONS[1], 0.94, 300),
+    "hazard_reset_sweep": case_reset_sweep,
+    "hazard_profiles": case_profiles,
+    "hazard_full_pair": case_full_pair,
+    "hazard_gap_sides": case_gap_sides,
+    "hazard_same_rule": case_same_rule,
+    "hazard_chain_delete": case_chain_delete,
+}
+
 cases.CASES.update(overlap_cases.CASES)
 cases.CASES.update(CASES)
+cases.CASES.update(HAZARD_CASES)
 
 if __name__ == "__main__":
     sys.exit(main())
