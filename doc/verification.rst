@@ -173,6 +173,35 @@ high.
    * - ``profile_soak``
      - Commands of all four profiles in progress at once, random layouts in
        every mode, and profile writes racing other profiles' commands
+   * - ``hazard_same_rule``
+     - An insert followed at once by a delete of the same rule and the number
+       inserted again, with header gaps of 0 to 400 cycles
+   * - ``hazard_chain_delete``
+     - A delete of a block that a move chain carries (nearest, farthest,
+       middle, on a downward chain, on a chain split over both sides)
+   * - ``hazard_gap_sides``
+     - Inserts at both ends of one free run at once, the rest filled exactly,
+       then inserts that move the blocks just placed
+   * - ``hazard_full_pair``
+     - A full region with an insert and a delete together, an insert that
+       needs exactly the entries just freed, and two deletes feeding one insert
+   * - ``hazard_profiles``
+     - Move chains of four profiles interleaved, with the completion port held
+       and the result port stalled
+   * - ``hazard_move_every_cycle``
+     - Lookups on a rule in every cycle of its move, up and down, by distances
+       around the 60 entries of one move step
+   * - ``hazard_expander``
+     - Rules whose expansion count outlasts the writes before them, refused
+       with EXISTS, FULL and BUDGET after long counts
+   * - ``hazard_delete_burst``
+     - Bursts of deletes and NOT_FOUND refusals, then refills
+   * - ``hazard_reset_sweep``
+     - Reset at 26 points across a move chain and the commands behind it,
+       some with completions held and some inside a result stall
+   * - ``hazard_soak_s1`` to ``_s3``
+     - A seeded mix of all the hazards above with FORMAT, RULE, RANGE and
+       PROFILE refusals, the second with random ready and gaps
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
