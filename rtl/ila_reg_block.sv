@@ -35,6 +35,7 @@ module ila_reg_block
     input  logic     [NUM_PROFILES-1:0] cmd_busy_i,
     input  logic     [   NUM_BANKS-1:0] bank_has_rule_i,
     input  logic                        commit_inflight_i,
+    output logic                        write_waiting_o,
     input  logic     [       ENTRY_W:0] occupied_i,
 
     input logic                  lookup_accepted_i,
@@ -293,8 +294,10 @@ module ila_reg_block
     end
   end
 
-  // the write takes effect once older commit changes reached the resolver
+  // the write takes effect once older commit changes reached the resolver, and write_waiting_o
+  // holds off newer ones in the arbiter so that the wait is bounded
   assign effect = pending_q && !commit_inflight_i;
+  assign write_waiting_o = pending_q;
   assign old_profile = profiles_q[pending_profile_q];
   assign new_profile = profile_update(old_profile, pending_target_q, pending_image_q);
 

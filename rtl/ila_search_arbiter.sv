@@ -17,6 +17,7 @@ module ila_search_arbiter
     input  logic    commit_valid_i,
     output logic    commit_ready_o,
     input  commit_t commit_i,
+    input  logic    commit_hold_i,
 
     input logic result_taken_i,
 
@@ -51,16 +52,18 @@ module ila_search_arbiter
   logic write_take;
   logic lookup_open;
   logic lookup_take;
+  logic commit_take;
 
   // slot choice, a waiting write wins once the spacing has run out
   assign write_take = write_valid_i && (gap_q == '0);
   assign lookup_open = below_limit_q && !write_take;
   assign lookup_take = lookup_valid_i && lookup_open;
+  assign commit_take = commit_valid_i && !commit_hold_i;
 
   // the synchronized reset gates the handshakes, so transfers resume in the first cycle out of reset
   assign lookup_ready_o = rst_ni && lookup_open;
   assign write_ready_o = rst_ni && write_take;
-  assign commit_ready_o = rst_ni;
+  assign commit_ready_o = rst_ni && !commit_hold_i;
   assign lookup_accepted_o = rst_ni && lookup_take;
 
   // outstanding lookups
@@ -88,7 +91,7 @@ module ila_search_arbiter
   // commit window
   always_comb begin
     window_d = window_q;
-    if (commit_valid_i) begin
+    if (commit_take) begin
       window_d = WindowW'(CommitWindow);
     end else if (window_q != '0) begin
       window_d = window_q - 1'b1;
@@ -111,7 +114,7 @@ module ila_search_arbiter
       window_q <= window_d;
       slot_lookup_valid_o <= lookup_take;
       slot_write_valid_o <= write_take;
-      slot_commit_valid_o <= commit_valid_i;
+      slot_commit_valid_o <= commit_take;
     end
   end
 
@@ -123,13 +126,14 @@ module ila_search_arbiter
     if (write_take) begin
       slot_write_o <= write_i;
     end
-    if (commit_valid_i) begin
+    if (commit_take) begin
       slot_commit_o <= commit_i;
     end
   end
 
-  // a commit is counted from its acceptance cycle to keep a profile write out of that cycle
-  assign commit_inflight_o = rst_ni && (commit_valid_i || (window_q != '0));
+  // a waiting profile write holds off new commit changes, so the window alone covers every
+  // commit change accepted before the write and the flag stays registered
+  assign commit_inflight_o = (window_q != '0);
 
   // checks
   // the disable of a temporal check samples rst_ni, which lint takes for a synchronous reset
@@ -138,6 +142,9 @@ module ila_search_arbiter
   `ILA_ASSERT_KNOWN(a_write_ready_known, write_ready_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_lookup_held, lookup_valid_i, lookup_open, lookup_i, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_write_held, write_valid_i, write_take, write_i, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_commit_held, commit_valid_i, commit_take, commit_i, clk_i, rst_ni)
+  `ILA_ASSERT(a_no_commit_under_hold, commit_hold_i |-> !commit_take, clk_i, rst_ni)
+  `ILA_ASSERT(a_window_drains, commit_hold_i [* CommitWindow] |=> !commit_inflight_o, clk_i, rst_ni)
   // the counter has no headroom above the limit, and this checks that it does not step past it
   `ILA_ASSERT(
       a_outstanding_limit,
@@ -150,6 +157,7 @@ module ila_search_arbiter
   `ILA_ASSERT(a_write_spacing, write_take |=> !write_take [* (WRITE_SPACING - 1)], clk_i, rst_ni)
   `ILA_COVER(c_write_under_lookups, write_take && lookup_valid_i, clk_i, rst_ni)
   `ILA_COVER(c_limit_reached, !below_limit_q && lookup_valid_i, clk_i, rst_ni)
+  `ILA_COVER(c_commit_held, commit_valid_i && commit_hold_i, clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

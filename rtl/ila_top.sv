@@ -53,6 +53,7 @@ module ila_top
   logic [NUM_BANKS-1:0] bank_has_rule;
   logic [ENTRY_W:0] occupied;
   logic commit_inflight;
+  logic profile_write_waiting;
 
   lookup_t lookup_in;
   logic slot_lookup_valid;
@@ -136,6 +137,7 @@ module ila_top
       .commit_valid_i     (update_commit_valid),
       .commit_ready_o     (update_commit_ready),
       .commit_i           (update_commit),
+      .commit_hold_i      (profile_write_waiting),
       .result_taken_i     (result_taken),
       .slot_lookup_valid_o(slot_lookup_valid),
       .slot_lookup_o      (slot_lookup),
@@ -339,6 +341,7 @@ module ila_top
       .cmd_busy_i       (cmd_busy),
       .bank_has_rule_i  (bank_has_rule),
       .commit_inflight_i(commit_inflight),
+      .write_waiting_o  (profile_write_waiting),
       .occupied_i       (occupied),
       .lookup_accepted_i(lookup_accepted),
       .result_hit_i     (result_taken & result_tdata_o[RESULT_W-1]),
@@ -370,5 +373,11 @@ module ila_top
 
   `ILA_ASSERT(a_lookup_latency, fetched_valid == expected_valid, clk_i, rst_n)
   `ILA_ASSERT(a_result_tag, fetched_valid |-> fetched_result.tag == expected_tag, clk_i, rst_n)
+
+  // profile write wait
+  `ILA_ASSERT(a_no_commit_under_write,
+              profile_write_waiting |-> !(update_commit_valid && update_commit_ready), clk_i, rst_n)
+  `ILA_ASSERT(a_write_wait_bound, profile_write_waiting [* 9] |=> !profile_write_waiting, clk_i,
+              rst_n)
 
 endmodule

@@ -11,6 +11,7 @@ module ila_top_tb;
   localparam int OutstandingLimit = LookupLatency + 1;
   localparam int WriteSpacing = 16;
   localparam int CommandLimit = 4;
+  localparam int ProfileWriteWait = 9;
   localparam logic [3:0] OpInsert = 4'd1;
   localparam logic [3:0] OpDelete = 4'd2;
   localparam logic [3:0] StatusOk = 4'd0;
@@ -472,6 +473,10 @@ module ila_top_tb;
   bit  r_pending;
   int  r_due;
   int  b_due = -1;
+  bit  b_profile;
+  bit  b_seen;
+  int  profile_responses;
+  int  profile_response_longest;
   int  quiet;
   bit  was_in_reset = 1'b1;
   int  last_hdr_move;
@@ -780,12 +785,25 @@ module ila_top_tb;
       if (aw_moved && b_pending) $fatal(1, "%s: write taken while the previous write's response waits", where(0));
       if (ar_moved && r_pending) $fatal(1, "%s: read taken while the previous read's response waits", where(0));
       // a profile write waits for older commit changes, every other write is answered at once
-      if (b_pending && now == b_due && !bvalid)
+      if (b_pending && now == b_due && !bvalid) begin
+        if (b_profile)
+          $fatal(1, "%s: profile write response not offered within %0d cycles of the write", where(0),
+                 ProfileWriteWait + 1);
         $fatal(1, "%s: write response not offered in the cycle after the write", where(0));
+      end
+      if (b_pending && b_profile && !b_seen && bvalid) begin
+        if (now - last_write_move < 2)
+          $fatal(1, "%s: profile write answered in the cycle after the write", where(0));
+        b_seen = 1'b1;
+        profile_responses++;
+        if (now - last_write_move > profile_response_longest) profile_response_longest = now - last_write_move;
+      end
       if (aw_moved) begin
         b_pending = 1'b1;
+        b_seen = 1'b0;
         last_write_move = now;
-        b_due = awaddr inside {[12'h100 : 12'h17f]} ? -1 : now + 1;
+        b_profile = awaddr inside {[12'h100 : 12'h17f]} && awaddr[4:2] != 3'd3;
+        b_due = b_profile ? now + ProfileWriteWait + 1 : now + 1;
       end
       if (b_moved) b_pending = 1'b0;
       if (arvalid && !r_pending && !ar_moved) $fatal(1, "%s: read offered with no response waiting but not taken", where(0));
@@ -1223,6 +1241,9 @@ module ila_top_tb;
     $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
              total_completions, total_refused, total_registers, total_held, total_resets);
     if (total_live != 0) $display("checked %0d counter reads against the transfers before their cycle", total_live);
+    if (profile_responses != 0)
+      $display("checked %0d profile write responses, offered 2 to %0d cycles after the write, at most %0d allowed",
+               profile_responses, profile_response_longest, ProfileWriteWait + 1);
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();

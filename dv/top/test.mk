@@ -68,8 +68,8 @@ TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
 # exact region fills, profiles interleaved, a full region churned, reset inside a packet or a move
-# chain, and a random four-profile soak
-REVIEW_CASES := exact_fill interleave full_churn reset_packet profile_soak
+# chain, a random four-profile soak, and profile writes under back-to-back deletes of another profile
+REVIEW_CASES := exact_fill interleave full_churn reset_packet profile_soak profile_wait
 TOP_CASES += $(REVIEW_CASES)
 TOP_TESTS += $(addprefix top_,$(REVIEW_CASES))
 TESTS += $(addprefix top_,$(REVIEW_CASES))
@@ -78,6 +78,7 @@ TOP_SEED_interleave := 42
 TOP_SEED_full_churn := 43
 TOP_SEED_reset_packet := 44
 TOP_SEED_profile_soak := 45
+TOP_SEED_profile_wait := 46
 
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)

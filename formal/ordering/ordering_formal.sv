@@ -246,6 +246,8 @@ module ordering_formal
       .commit_valid_i     (commit_valid),
       .commit_ready_o     (commit_ready),
       .commit_i           (commit),
+      // the profiles are fixed, so no profile write holds off commit changes
+      .commit_hold_i      (1'b0),
       .result_taken_i     (result_taken),
       .slot_lookup_valid_o(slot_lookup_valid),
       .slot_lookup_o      (slot_lookup),

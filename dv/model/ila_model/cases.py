@@ -1723,3 +1723,73 @@ CASES.update({
     "reset_packet": case_reset_packet,
     "profile_soak": case_profile_soak,
 })
+
+
+SEED_PROFILE_WAIT = 0x5EED0206
+
+
+# back-to-back deletes on one profile while the registers of the other profiles are written
+
+def case_profile_wait(seed=SEED_PROFILE_WAIT, rules=400, writes=300):
+    s = Scenario("back-to-back deletes on one profile while the registers of the others are written", seed)
+    w = s.writer
+    rng = s.rng
+    fields = [(enc.MODE_PREFIX, 0), None, None]
+    selects = {0: encoded(0, 0), 1: 1}
+    s.setup(0, 0, 3, fields, selects)
+    s.setup(1, 4, 5, fields, selects)
+    s.setup(2, 6, 7, fields, selects, budget=2048)
+    w.sync()
+
+    w.comment("%d rules of profile 0 and 16 of profile 1, whose settings writes are refused" % rules)
+    numbers = sorted(rng.sample(range(4096), rules))
+    low = {}
+    for number in numbers:
+        low[number] = rng.randrange(65536 - 64)
+        s.insert(0, number, [(low[number], low[number] + rng.randrange(64))],
+                 value=number << 16, care=0xFFFF << 16)
+    for number in range(4096, 4096 + 2048, 128):
+        low[number] = rng.randrange(65536 - 64)
+        s.insert(1, number, [(low[number], low[number] + 63)], value=(number & 0xFFFF) << 16,
+                 care=0xFFFF << 16)
+    w.sync()
+
+    w.comment("every delete of profile 0 queued at once, writes and lookups spread over the deletes")
+    w.mixed = True
+    order = list(numbers)
+    rng.shuffle(order)
+    for number in order:
+        s.delete(0, number)
+    offsets = (dev.PRF_CTRL, dev.PRF_BUDGET, dev.PRF_RANGE) + dev.PRF_KEY_SEL
+    for turn in range(writes):
+        profile = rng.choice((1, 2, 2, 3))
+        offset = rng.choice(offsets)
+        if offset == dev.PRF_CTRL:
+            first = rng.randrange(8)
+            value = ctrl_value(first, rng.randrange(first, 8), enable=rng.random() < 0.7)
+        elif offset == dev.PRF_BUDGET:
+            value = rng.choice([1, 50, 900, 4096, 65535])
+        elif offset == dev.PRF_RANGE:
+            value = range_register([(rng.choice(sorted(enc.MODE_CHUNK)), rng.randrange(32)), None, None])
+        else:
+            value = select_registers({0: encoded(0, 0), 1: 1})[dev.PRF_KEY_SEL.index(offset)]
+            if rng.random() < 0.3:
+                value = rng.getrandbits(30)
+        w.cfg(prf(profile, offset), value)
+        for _ in range(2):
+            number = rng.choice(numbers + [4096 + 128 * rng.randrange(16)])
+            owner = 0 if number < 4096 else 1
+            s.lookup(owner, {0: low[number] + rng.randrange(8), 1: number & 0xFFFF})
+        s.lookup(rng.choice((2, 3)), {0: rng.randrange(65536), 1: rng.randrange(65536)})
+        w.idle(rng.randrange(4, 12))
+    w.mixed = False
+    w.sync()
+    for address in (dev.REG_STATUS, dev.REG_ERROR, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_LOOKUPS):
+        w.rd(address)
+    for profile in range(4):
+        for offset in offsets:
+            w.rd(prf(profile, offset))
+    return s
+
+
+CASES["profile_wait"] = case_profile_wait

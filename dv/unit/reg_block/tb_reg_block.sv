@@ -61,6 +61,7 @@ module tb_reg_block;
   logic [NUM_PROFILES-1:0] cmd_busy = '0;
   logic [NUM_BANKS-1:0] bank_has_rule = '0;
   logic commit_inflight = 1'b0;
+  logic write_waiting;
   logic [ENTRY_W:0] occupied = '0;
   logic lookup_accepted = 1'b0;
   logic result_hit = 1'b0;
@@ -96,6 +97,7 @@ module tb_reg_block;
       .cmd_busy_i       (cmd_busy),
       .bank_has_rule_i  (bank_has_rule),
       .commit_inflight_i(commit_inflight),
+      .write_waiting_o  (write_waiting),
       .occupied_i       (occupied),
       .lookup_accepted_i(lookup_accepted),
       .result_hit_i     (result_hit),
@@ -126,6 +128,7 @@ module tb_reg_block;
   int reason_hits[NUM_REASONS];
   int applied_writes;
   int effect_cycles_waited;
+  int longest_wait;
   int cycle;
   bit aw_fire;
   bit ar_fire;
@@ -301,6 +304,8 @@ module tb_reg_block;
         fail($sformatf("awready %b wready %b, expected %b", awready, wready, exp_awready));
       end
       if (arready !== exp_arready) fail($sformatf("arready %b, expected %b", arready, exp_arready));
+      if (write_waiting !== model_q.pending)
+        fail($sformatf("write waiting %b, expected %b", write_waiting, model_q.pending));
       if (bvalid !== model_q.bvalid)
         fail($sformatf("bvalid %b, expected %b", bvalid, model_q.bvalid));
       if (model_q.bvalid && bresp !== model_q.bresp)
@@ -984,9 +989,15 @@ module tb_reg_block;
     return value;
   endfunction
 
-  task automatic random_traffic();
+  // commit_inflight is either random or follows the arbiter: a commit change offered in most cycles
+  // is accepted only while no profile write waits, and is in flight for the eight cycles after that
+  task automatic random_traffic(int cycles, bit arbiter);
     int remaining;
-    remaining = RANDOM_CYCLES;
+    int window;
+    int wait_run;
+    remaining = cycles;
+    window = 0;
+    wait_run = 0;
     while (remaining > 0) begin
       // write channel holds its request until taken
       if (!awvalid || aw_fire) begin
@@ -1009,7 +1020,13 @@ module tb_reg_block;
       end
       bready = $urandom_range(0, 3) != 0;
       rready = $urandom_range(0, 3) != 0;
-      commit_inflight = $urandom_range(0, 2) == 0;
+      if (arbiter) begin
+        commit_inflight = window != 0;
+        if ($urandom_range(0, 9) != 0 && !write_waiting) window = 8;
+        else if (window != 0) window--;
+      end else begin
+        commit_inflight = $urandom_range(0, 2) == 0;
+      end
       cmd_busy = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'h0;
       bank_has_rule = ($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'h0;
       occupied = 14'($urandom);
@@ -1019,6 +1036,12 @@ module tb_reg_block;
       cpl_status = status_e'($urandom_range(0, 8));
       cpl_moves = 16'($urandom);
       @(checked);
+      if (arbiter) begin
+        // taken in cycle t, the write takes effect by cycle t + 9 and waits nine cycles at most
+        wait_run = model_q.pending ? wait_run + 1 : 0;
+        if (wait_run > 9) fail($sformatf("profile write waited %0d cycles", wait_run));
+        if (wait_run > longest_wait) longest_wait = wait_run;
+      end
       next_cycle();
       remaining--;
     end
@@ -1058,16 +1081,20 @@ module tb_reg_block;
     directed_commit_wait();
     directed_header_meeting();
     directed_reset();
-    random_traffic();
+    random_traffic(RANDOM_CYCLES, 1'b0);
+    longest_wait = 0;
+    random_traffic(RANDOM_CYCLES / 2, 1'b1);
 
     for (int i = 1; i < NUM_REASONS; i++) begin
       if (reason_hits[i] == 0) fail($sformatf("refusal reason %0d never exercised", i));
     end
     if (applied_writes == 0 || effect_cycles_waited == 0) fail("profile writes not exercised");
+    if (longest_wait != 9) fail($sformatf("longest wait under commit changes %0d cycles", longest_wait));
     $display(
         "tb_reg_block: %0d cycles checked, %0d profile writes applied, refusals %0d %0d %0d %0d %0d %0d",
         checks, applied_writes, reason_hits[1], reason_hits[2], reason_hits[3], reason_hits[4],
         reason_hits[5], reason_hits[6]);
+    $display("tb_reg_block: longest profile write wait under commit changes %0d cycles", longest_wait);
     $display("PASS reg_block");
     $finish;
   end

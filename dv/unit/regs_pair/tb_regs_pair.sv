@@ -105,6 +105,7 @@ module tb_regs_pair;
       .cmd_busy_i       (busy),
       .bank_has_rule_i  ('0),
       .commit_inflight_i(commit_inflight),
+      .write_waiting_o  (),
       .occupied_i       ('0),
       .lookup_accepted_i(1'b0),
       .result_hit_i     (1'b0),

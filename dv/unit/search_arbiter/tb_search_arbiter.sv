@@ -21,6 +21,7 @@ module tb_search_arbiter;
   logic commit_valid;
   logic commit_ready;
   commit_t commit;
+  logic commit_hold;
   logic result_taken;
   logic slot_lookup_valid;
   lookup_t slot_lookup;
@@ -43,6 +44,7 @@ module tb_search_arbiter;
       .commit_valid_i     (commit_valid),
       .commit_ready_o     (commit_ready),
       .commit_i           (commit),
+      .commit_hold_i      (commit_hold),
       .result_taken_i     (result_taken),
       .slot_lookup_valid_o(slot_lookup_valid),
       .slot_lookup_o      (slot_lookup),
@@ -62,7 +64,9 @@ module tb_search_arbiter;
   int write_rate;
   int commit_rate;
   int sink_rate;
+  int hold_rate;
   bit writes_forever;
+  bit hold_as_write;
 
   // source and sink state
   logic [31:0] rng;
@@ -76,6 +80,11 @@ module tb_search_arbiter;
   bit write_offered;
   entry_write_t write_payload;
   int write_wait;
+  bit commit_offered;
+  commit_t commit_payload;
+  bit hold_waiting;
+  int hold_run;
+  int hold_gap;
   int results[$];
 
   // reference state
@@ -92,6 +101,7 @@ module tb_search_arbiter;
   // per-cycle outcome and statistics
   bit took_lookup;
   bit took_write;
+  bit took_commit;
   int phase_cycles;
   int phase_lookups;
   int phase_writes;
@@ -101,6 +111,10 @@ module tb_search_arbiter;
   int total_writes;
   int total_commits;
   int shared_commit_slots;
+  int held_commit_cycles;
+  int phase_held;
+  int phase_holds;
+  int phase_longest_hold;
   int resets;
 
   function automatic logic [31:0] draw();
@@ -137,6 +151,7 @@ module tb_search_arbiter;
     commit_t value;
     value = $bits(commit_t)'({draw(), draw()});
     value.set.lo = ENTRY_W'(commit_seq);
+    commit_seq++;
     return value;
   endfunction
 
@@ -152,24 +167,33 @@ module tb_search_arbiter;
     results.delete();
     writes_pending = 0;
     write_offered = 1'b0;
+    commit_offered = 1'b0;
+    hold_waiting = 1'b0;
+    hold_run = 0;
+    hold_gap = 0;
     expect_lookup_valid = 1'b0;
     expect_write_valid = 1'b0;
     expect_commit_valid = 1'b0;
   endtask
 
   task automatic start_phase(string name, int lookups, int writes, int commits, int sink,
-                             bit forever_writes);
+                             bit forever_writes, int holds = 0, bit holds_as_writes = 1'b0);
     $display("cycle %0d: phase %s", cycle, name);
     lookup_rate = lookups;
     write_rate = writes;
     commit_rate = commits;
     sink_rate = sink;
     writes_forever = forever_writes;
+    hold_rate = holds;
+    hold_as_write = holds_as_writes;
     phase_cycles = 0;
     phase_lookups = 0;
     phase_writes = 0;
     phase_max_outstanding = 0;
     phase_limited_cycles = 0;
+    phase_held = 0;
+    phase_holds = 0;
+    phase_longest_hold = 0;
   endtask
 
   task automatic check_slots();
@@ -227,8 +251,20 @@ module tb_search_arbiter;
       write_payload = new_write();
       write_wait = 0;
     end
-    commit_valid = chance(commit_rate);
-    commit = new_commit();
+    if (!commit_offered && chance(commit_rate)) begin
+      commit_offered = 1'b1;
+      commit_payload = new_commit();
+    end
+
+    // commit hold, either random or as the register block drives it for a waiting profile write,
+    // which is released in the first cycle with no commit change in flight and can rise again two
+    // cycles later at the earliest, after the write response
+    if (hold_as_write) begin
+      if (hold_gap > 0) hold_gap--;
+      else if (!hold_waiting && chance(hold_rate)) hold_waiting = 1'b1;
+    end else begin
+      hold_waiting = chance(hold_rate);
+    end
 
     // result port, each result is offered from its due cycle in acceptance order
     result_offered = results.size() > 0 && results[0] <= cycle;
@@ -238,14 +274,17 @@ module tb_search_arbiter;
     lookup = lookup_payload;
     write_valid = write_offered;
     write = write_payload;
+    commit_valid = commit_offered;
+    commit = commit_payload;
+    commit_hold = hold_waiting;
     result_taken = result_offered && sink_ready;
     #1;
 
     // reference handshakes
     expect_write_ready = write_offered && (last_write < 0 || cycle - last_write >= Spacing);
     expect_lookup_ready = outstanding < MaxOutstanding && !expect_write_ready;
-    expect_inflight = commit_valid || (last_commit >= 0 && cycle - last_commit >= 1 &&
-        cycle - last_commit <= CommitWindow);
+    expect_inflight = last_commit >= 0 && cycle - last_commit >= 1 &&
+        cycle - last_commit <= CommitWindow;
     if (write_ready !== expect_write_ready) begin
       $fatal(1, "cycle %0d: write ready %b, expected %b", cycle, write_ready, expect_write_ready);
     end
@@ -253,10 +292,18 @@ module tb_search_arbiter;
       $fatal(1, "cycle %0d: lookup ready %b, expected %b (outstanding %0d)", cycle, lookup_ready,
              expect_lookup_ready, outstanding);
     end
-    if (commit_ready !== 1'b1) $fatal(1, "cycle %0d: commit ready low out of reset", cycle);
+    if (commit_ready !== !commit_hold) begin
+      $fatal(1, "cycle %0d: commit ready %b under hold %b", cycle, commit_ready, commit_hold);
+    end
     if (commit_inflight !== expect_inflight) begin
       $fatal(1, "cycle %0d: commit inflight %b, expected %b", cycle, commit_inflight,
              expect_inflight);
+    end
+
+    // a hold of CommitWindow cycles drains every commit change accepted before it
+    hold_run = commit_hold ? hold_run + 1 : 0;
+    if (hold_run > CommitWindow && commit_inflight) begin
+      $fatal(1, "cycle %0d: commit inflight after %0d cycles of hold", cycle, hold_run - 1);
     end
 
     // lookup ready must not follow lookup valid or a result transfer within the cycle
@@ -273,6 +320,7 @@ module tb_search_arbiter;
 
     took_lookup = lookup_offered && lookup_ready;
     took_write  = write_offered && write_ready;
+    took_commit = commit_offered && commit_ready;
     if (lookup_accepted !== took_lookup) begin
       $fatal(1, "cycle %0d: lookup accepted %b, expected %b", cycle, lookup_accepted, took_lookup);
     end
@@ -282,8 +330,8 @@ module tb_search_arbiter;
     expect_lookup = lookup_payload;
     expect_write_valid = took_write;
     expect_write = write_payload;
-    expect_commit_valid = commit_valid;
-    expect_commit = commit;
+    expect_commit_valid = took_commit;
+    expect_commit = commit_payload;
 
     if (took_lookup) begin
       results.push_back(cycle + ResultDelay);
@@ -304,11 +352,26 @@ module tb_search_arbiter;
       write_wait++;
       if (write_wait >= Spacing) $fatal(1, "cycle %0d: write waited %0d cycles", cycle, write_wait);
     end
-    if (commit_valid) begin
+    if (took_commit) begin
       last_commit = cycle;
-      commit_seq++;
+      commit_offered = 1'b0;
       total_commits++;
       if (took_lookup || took_write) shared_commit_slots++;
+    end else if (commit_offered) begin
+      held_commit_cycles++;
+      phase_held++;
+    end
+
+    // a waiting write ends when nothing is in flight, and it must not wait longer than the window
+    // and the cycle in which it rose
+    if (hold_as_write && hold_waiting && !commit_inflight) begin
+      hold_waiting = 1'b0;
+      hold_gap = 2;
+      phase_holds++;
+      if (hold_run > phase_longest_hold) phase_longest_hold = hold_run;
+    end
+    if (hold_as_write && hold_run > CommitWindow + 1) begin
+      $fatal(1, "cycle %0d: hold waited %0d cycles", cycle, hold_run);
     end
     if (result_taken) void'(results.pop_front());
     outstanding += int'(took_lookup) - int'(result_taken);
@@ -369,6 +432,8 @@ module tb_search_arbiter;
     write = write_payload;
     commit_valid = 1'b0;
     commit = '0;
+    commit_hold = 1'b0;
+    held_commit_cycles = 0;
     result_taken = 1'b0;
     rst_n = 1'b0;
     clear_reference();
@@ -378,6 +443,22 @@ module tb_search_arbiter;
     // mixed traffic
     start_phase("random", 70, 4, 20, 80, 1'b0);
     run(3000);
+
+    // commit changes held in random cycles
+    start_phase("random hold", 70, 4, 60, 80, 1'b0, 30);
+    run(2000);
+
+    // a commit change offered in every cycle and held for waiting profile writes: each wait ends
+    // nine cycles after the last accepted commit change, and commit changes resume after it
+    start_phase("write holds", 70, 4, 100, 80, 1'b0, 20, 1'b1);
+    run(3000);
+    if (phase_holds < 100 || phase_longest_hold != CommitWindow + 1 ||
+        phase_held > phase_cycles * 3 / 4) begin
+      $fatal(1, "write holds phase: %0d holds, longest %0d cycles, %0d of %0d cycles held",
+             phase_holds, phase_longest_hold, phase_held, phase_cycles);
+    end
+    $display("  %0d holds, longest %0d cycles, a commit change held in %0d of %0d cycles",
+             phase_holds, phase_longest_hold, phase_held, phase_cycles);
 
     // writes waiting without end under a lookup every cycle: exactly one of the two each cycle
     start_phase("saturated", 100, 0, 30, 100, 1'b1);
@@ -430,7 +511,7 @@ module tb_search_arbiter;
     if (!took_write) $fatal(1, "cycle %0d: first write after reset was held", cycle);
     run(400);
 
-    start_phase("random after reset", 60, 5, 25, 70, 1'b0);
+    start_phase("random after reset", 60, 5, 25, 70, 1'b0, 10, 1'b1);
     run(2000);
 
     // a reset cycle with nothing offered, then idle running
@@ -441,6 +522,7 @@ module tb_search_arbiter;
     $display(
         "search_arbiter: %0d lookups, %0d writes, %0d commits (%0d sharing a slot), %0d resets",
         total_lookups, total_writes, total_commits, shared_commit_slots, resets);
+    $display("search_arbiter: %0d cycles with a commit change held", held_commit_cycles);
     $display("PASS search_arbiter");
     $finish;
   end
