@@ -269,10 +269,21 @@ The command interface parses the command stream, takes the profile snapshot at
 each header, sets the statuses that need no table state, and keeps a count of
 commands in progress per profile. It holds one parsed command for the expander,
 and completions pass through its own two-entry FIFO to the port. The register
-block applies a profile write only when no commit change is being accepted by
-the arbiter or is on its way to the resolver, and checks it in the cycle it
-takes effect. A header for the same profile in that cycle wins, because the
-command interface reports it as in progress combinationally.
+block applies a profile write only when no commit change is on its way to the
+resolver, and checks it in the cycle it takes effect. A header for the same
+profile in that cycle wins, because the command interface reports it as in
+progress combinationally.
+
+The arbiter keeps a registered window of eight cycles after each accepted
+commit change, which covers the seven cycles to the resolver and one of
+margin. While a profile write waits, the register block's waiting flag, taken
+straight from its register, holds the arbiter's commit ready low. The update
+engine then keeps its commit change offered and stalls, and the window drains
+within nine cycles of the write. The window counts only accepted commit
+changes, so a commit change held by the wait cannot also keep the write
+waiting. Profile writes sent back to back leave the commit stream open in two
+cycles of every eleven at the least, because a new write is taken no earlier
+than the second cycle after the previous one takes effect.
 
 Memories
 --------

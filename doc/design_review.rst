@@ -126,8 +126,10 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        rule's action under a key that matches neither before nor after.
      - moderate
      - A profile write takes effect only after every commit change that
-       entered before it has reached the match resolver.
-     - ``make test-reg_block``, ``make test-top_write_offset``
+       entered before it has reached the match resolver. No new commit change
+       is accepted while the write waits, so the wait ends within nine cycles.
+     - ``make test-reg_block``, ``make test-search_arbiter``,
+       ``make test-top_write_offset``, ``make test-top_profile_wait``
    * - O1
      - The next command is planned while an insert is still moving blocks.
        Insert 100 moves rule 120 from [300, 310) to [304, 314), and a delete

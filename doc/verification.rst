@@ -35,7 +35,8 @@ Tests
        with profile changes every cycle
    * - ``test-search_arbiter``
      - Write spacing, the limit of outstanding lookups, commit changes
-       beside lookups, result backpressure
+       beside lookups, result backpressure, commit changes held for waiting
+       profile writes with the window drained after nine cycles of hold
    * - ``test-tcam_bank``
      - Writes, searches and the compare-in-the-key-cycle rule of the macro
    * - ``test-match_resolver``
@@ -58,7 +59,8 @@ Tests
    * - ``test-reg_block``
      - Every register, every refusal cause of a profile write, write strobes,
        same-cycle read and write, counters, reset, random traffic against a
-       register model
+       register model, and a wait of at most nine cycles when the commit
+       changes follow the arbiter's hold
    * - ``test-regs_pair``
      - A profile write meeting a command header at each offset around the
        cycle it takes effect
@@ -173,6 +175,10 @@ high.
    * - ``profile_soak``
      - Commands of all four profiles in progress at once, random layouts in
        every mode, and profile writes racing other profiles' commands
+   * - ``profile_wait``
+     - 400 deletes of one profile sent back to back while 300 writes to the
+       registers of the other three profiles, applied and refused, and
+       lookups of all four profiles are spread over them
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
@@ -189,8 +195,9 @@ interface specification fixes at the ports:
 * no header taken while four commands are in progress, and every completion
   compared in full in command order,
 * write and read requests taken exactly when the register rules allow, read
-  responses in the next cycle, and write responses in the next cycle outside
-  the profile registers.
+  responses in the next cycle, write responses in the next cycle outside
+  the profile registers, and 2 to 10 cycles after the write for a profile
+  register.
 
 The protection inputs ``axil_awprot_i`` and ``axil_arprot_i`` take random
 values in every cycle.
@@ -540,10 +547,13 @@ Interface specification
        A counter read under traffic must equal the testbench's own count of
        the transfers before the cycle in which the read is taken.
    * - Profile changes
-     - ``reg_block``, ``regs_pair``, ``profile``, ``write_offset``,
-       ``disabled_region``, ``registers``
+     - ``reg_block``, ``regs_pair``, ``search_arbiter``, ``profile``,
+       ``write_offset``, ``disabled_region``, ``registers``,
+       ``profile_wait``, every top-level case
      - Every refusal cause, the delay after the last commit change, a write
-       against a header of the same profile. A write can change the results
+       against a header of the same profile. Every profile write response
+       at the top within 10 cycles of the write, also under back-to-back
+       deletes of another profile. A write can change the results
        of its profile only once the profile has no rule, so at the top the
        settings used by a lookup show only against a rule just deleted,
        which ``write_offset`` places at every offset from the last delete.
