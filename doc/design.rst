@@ -278,8 +278,8 @@ The arbiter keeps a registered window of eight cycles after each accepted
 commit change, which covers the seven cycles to the resolver and one of
 margin. While a profile write waits, the register block's waiting flag, taken
 straight from its register, holds the arbiter's commit ready low. The update
-engine then keeps its commit change offered and stalls, and the window drains
-within nine cycles of the write. The window counts only accepted commit
+engine keeps its commit change offered meanwhile, and the window drains within
+nine cycles of the write. The window counts only accepted commit
 changes, so a commit change held by the wait cannot also keep the write
 waiting. Profile writes sent back to back leave the commit stream open in two
 cycles of every eleven at the least, because a new write is taken no earlier

@@ -929,13 +929,13 @@ snapshot holds the old settings, and the write is refused.
 A profile write takes effect only once every commit change that entered the
 lookup pipeline before it has reached the match resolver, and the checks above
 are made in the cycle in which it takes effect. No commit change enters the
-pipeline while a write waits. Commands of every profile stall for that time
-and keep their order. A write taken in cycle *t* therefore takes effect in the
-first cycle after *t* that is more than eight cycles after the acceptance of
-the last commit change, which is no earlier than cycle *t* + 1 and no later
-than cycle *t* + 9. Its response is offered in the cycle after it takes
-effect, so between 2 and 10 cycles after the write is taken. ``STATUS`` bit 4
-is high while a write waits.
+pipeline while a write waits, so the commands in progress hold their commit
+changes for that time and keep their order. A write taken in cycle *t*
+therefore takes effect in the first cycle after *t* that is more than eight
+cycles after the acceptance of the last commit change, which is no earlier
+than cycle *t* + 1 and no later than cycle *t* + 9. Its response is offered in
+the cycle after it takes effect, so between 2 and 10 cycles after the write is
+taken. ``STATUS`` bit 4 is high while a write waits.
 
 A lookup accepted in or after the cycle in which a write takes effect is built
 and searched with the new settings, and a lookup accepted before it with the
