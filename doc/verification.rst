@@ -178,7 +178,9 @@ high.
    * - ``profile_wait``
      - 400 deletes of one profile sent back to back while 300 writes to the
        registers of the other three profiles, applied and refused, and
-       lookups of all four profiles are spread over them
+       lookups of all four profiles are spread over them, then 220 inserts
+       with move chains in one bank of that profile under a steady stream of
+       such writes
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:

@@ -379,5 +379,13 @@ module ila_top
               profile_write_waiting |-> !(update_commit_valid && update_commit_ready), clk_i, rst_n)
   `ILA_ASSERT(a_write_wait_bound, profile_write_waiting [* 9] |=> !profile_write_waiting, clk_i,
               rst_n)
+  `ILA_COVER(c_delete_commit_held,
+             profile_write_waiting && update_commit_valid && !update_commit.set.valid, clk_i, rst_n)
+  `ILA_COVER(c_insert_commit_held,
+             profile_write_waiting && update_commit_valid && !update_commit.clr.valid, clk_i, rst_n)
+  `ILA_COVER(
+      c_move_commit_held,
+      profile_write_waiting && update_commit_valid && update_commit.set.valid && update_commit.clr.valid,
+      clk_i, rst_n)
 
 endmodule

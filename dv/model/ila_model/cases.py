@@ -1728,10 +1728,10 @@ CASES.update({
 SEED_PROFILE_WAIT = 0x5EED0206
 
 
-# back-to-back deletes on one profile while the registers of the other profiles are written
+# profile writes under back-to-back deletes of another profile, then under its inserts and moves
 
-def case_profile_wait(seed=SEED_PROFILE_WAIT, rules=400, writes=300):
-    s = Scenario("back-to-back deletes on one profile while the registers of the others are written", seed)
+def case_profile_wait(seed=SEED_PROFILE_WAIT, rules=400, writes=300, inserts=220):
+    s = Scenario("profile writes under back-to-back deletes, inserts and moves of another profile", seed)
     w = s.writer
     rng = s.rng
     fields = [(enc.MODE_PREFIX, 0), None, None]
@@ -1754,14 +1754,10 @@ def case_profile_wait(seed=SEED_PROFILE_WAIT, rules=400, writes=300):
                  care=0xFFFF << 16)
     w.sync()
 
-    w.comment("every delete of profile 0 queued at once, writes and lookups spread over the deletes")
-    w.mixed = True
-    order = list(numbers)
-    rng.shuffle(order)
-    for number in order:
-        s.delete(0, number)
     offsets = (dev.PRF_CTRL, dev.PRF_BUDGET, dev.PRF_RANGE) + dev.PRF_KEY_SEL
-    for turn in range(writes):
+
+    # a write to profile 1, 2 or 3 and lookups of all four profiles, then a pause
+    def write_and_look(pause, looks=2):
         profile = rng.choice((1, 2, 2, 3))
         offset = rng.choice(offsets)
         if offset == dev.PRF_CTRL:
@@ -1772,16 +1768,46 @@ def case_profile_wait(seed=SEED_PROFILE_WAIT, rules=400, writes=300):
         elif offset == dev.PRF_RANGE:
             value = range_register([(rng.choice(sorted(enc.MODE_CHUNK)), rng.randrange(32)), None, None])
         else:
-            value = select_registers({0: encoded(0, 0), 1: 1})[dev.PRF_KEY_SEL.index(offset)]
+            value = select_registers(selects)[dev.PRF_KEY_SEL.index(offset)]
             if rng.random() < 0.3:
                 value = rng.getrandbits(30)
         w.cfg(prf(profile, offset), value)
-        for _ in range(2):
-            number = rng.choice(numbers + [4096 + 128 * rng.randrange(16)])
-            owner = 0 if number < 4096 else 1
-            s.lookup(owner, {0: low[number] + rng.randrange(8), 1: number & 0xFFFF})
-        s.lookup(rng.choice((2, 3)), {0: rng.randrange(65536), 1: rng.randrange(65536)})
-        w.idle(rng.randrange(4, 12))
+        for _ in range(looks):
+            number = rng.choice(sorted(low))
+            s.lookup(0 if number < 4096 else 1, {0: low[number] + rng.randrange(8), 1: number & 0xFFFF})
+        if looks:
+            s.lookup(rng.choice((2, 3)), {0: rng.randrange(65536), 1: rng.randrange(65536)})
+        w.idle(rng.randrange(*pause))
+
+    w.comment("every delete of profile 0 queued at once, writes and lookups spread over the deletes")
+    w.mixed = True
+    order = list(numbers)
+    rng.shuffle(order)
+    for number in order:
+        s.delete(0, number)
+    for _ in range(writes):
+        write_and_look((4, 12))
+    w.mixed = False
+    w.sync()
+
+    w.comment("profile 0 narrowed to bank 0, then inserts in random order, so that blocks move, and deletes")
+    s.expect(w.cfg(prf(0, dev.PRF_CTRL), ctrl_value(0, 0)), 0, "narrowing write")
+    w.sync()
+    present = []
+    for turn, number in enumerate(rng.sample(range(1024), inserts)):
+        # short windows keep the model's replay of each lookup small
+        if turn % 20 == 0:
+            w.mixed = False
+            w.sync()
+            w.mixed = True
+        low[number] = rng.randrange(65536 - 64)
+        s.insert(0, number, [(low[number], low[number] + rng.randrange(64))],
+                 value=number << 16, care=0xFFFF << 16)
+        present.append(number)
+        if rng.random() < 0.2:
+            s.delete(0, present.pop(rng.randrange(len(present))))
+        for step in range(12):
+            write_and_look((4, 20), looks=int(step % 4 == 0))
     w.mixed = False
     w.sync()
     for address in (dev.REG_STATUS, dev.REG_ERROR, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_LOOKUPS):
