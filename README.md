@@ -482,10 +482,16 @@ Each line gives the issue and its reason.
   random hit vector (`+tcam_idle=hold` and `random`). The TCAM model of the
   ordering proof returns zeros when idle, so the proof does not cover the
   resolver's region masking.
-- A profile write waits while commit changes arrive less than nine cycles
-  apart, as the specification (Profile changes) states. Back-to-back deletes
-  that succeed send one every eight cycles, and 400 of them held a budget
-  write to an idle profile for 3,012 cycles. The wait ends with the deletes.
+- The ordering proof ties the search arbiter's commit hold low, because its
+  profiles are fixed, so the hold of commit changes behind a waiting profile
+  write is checked in simulation only (`make test-search_arbiter`,
+  `make test-reg_block`, `make test-top_profile_wait`).
+- Back-to-back profile writes can slow commit changes to two cycles in
+  eleven. This follows from the nine-cycle bound on a waiting write, and no
+  test measures it.
+- The top-level testbench does not check that the beats after an accepted
+  command header are exempt from the limit of four commands in progress. A
+  design that held them back would only run slower.
 - `ila_range_encoder` has no assertion of its own, because it is
   combinational and has no clock. `make test-range_encoder` checks it on every
   8-bit value and on sampled 16-bit values.
