@@ -190,6 +190,15 @@ could tell a fault of the update path. Every count passed its threshold in the
 CI run above. The thresholds and the measured counts are in
 `doc/verification.rst`.
 
+Twelve hazard tests (`make test-top_hazard_<name>`) overlap commands in the
+ways the update engine could get wrong, such as a delete of a block that a
+move chain carries, an insert and a delete of one rule back to back, a full
+region refilled by an insert and a delete together and reset across a chain,
+with lookups aimed at the rules in flight and every result and completion
+checked against the model. A profile register write takes effect within nine
+cycles even under back-to-back deletes (`make test-top_profile_wait`), because
+commit changes wait while it waits.
+
 The checks that the requirements set for the flow itself were measured in the
 CI run above:
 
