@@ -206,8 +206,7 @@ module ila_update_engine
   assign commit_valid_o = stage_commit_valid || order_commit_valid;
   assign commit_o = head_insert ? stage_commit : order_commit;
 
-  // The write stage owns the tables from an insert's start to its bookkeeping, and the plan
-  // stage waits for that bookkeeping, so the two never meet on a port.
+  // table ports, the write stage owns them from an insert's start to its bookkeeping
   assign rule_req = write_owns ? stage_rule_req : plan_rule_req;
   assign rule_we = write_owns && stage_rule_we;
   assign rule_addr = write_owns ? stage_rule_addr : plan_rule_addr;
@@ -286,7 +285,7 @@ module ila_update_engine
       .region_free_valid_o(region_free_valid)
   );
 
-  // handshakes
+  // checks
   `ILA_ASSERT_KNOWN(a_write_ready_known, write_ready_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_commit_ready_known, commit_ready_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_cpl_ready_known, cpl_ready_i, clk_i, rst_ni)
@@ -296,13 +295,13 @@ module ila_update_engine
   `ILA_ASSERT_STABLE(a_commit_stable, commit_valid_o, commit_ready_i, commit_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
 
-  // nothing of a later command enters the stream before the commit change of an earlier one
+  // command order in the stream
   `ILA_ASSERT(a_write_at_head, write_valid_o |-> head_insert, clk_i, rst_ni)
   `ILA_ASSERT(a_stage_commit_at_head, stage_commit_valid |-> head_insert, clk_i, rst_ni)
   `ILA_ASSERT(a_one_committer, !(stage_commit_valid && order_commit_valid), clk_i, rst_ni)
   `ILA_ASSERT(a_entry_at_head, entry_ready_o |-> head_insert, clk_i, rst_ni)
 
-  // the stages never meet on a shared structure
+  // table ownership
   `ILA_ASSERT(a_rule_table_owned, write_owns |-> !plan_rule_req, clk_i, rst_ni)
   `ILA_ASSERT(a_links_owned, write_owns |-> !plan_link_read && !plan_link_delete, clk_i, rst_ni)
   `ILA_ASSERT(a_plan_rule_read_only, !write_owns |-> !stage_rule_req && !stage_link_read, clk_i,

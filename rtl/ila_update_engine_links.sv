@@ -25,8 +25,8 @@ module ila_update_engine_links
   logic delete_read_q;
   logic delete_data_q;
   logic delete_write_q;
-  link_t del_next_q;
-  link_t del_prev_q;
+  link_t deleted_next_q;
+  link_t deleted_prev_q;
 
   logic next_req;
   logic next_we;
@@ -37,8 +37,8 @@ module ila_update_engine_links
   logic [RULE_W-1:0] prev_addr;
   link_t prev_wdata;
 
-  // An insert writes the new rule in its first cycle and its neighbours in the second. A delete
-  // reads the rule's links, then joins its neighbours once the read data is back.
+  // an insert writes the new rule, then its neighbours, and a delete reads the rule's links and
+  // joins its neighbours once the read data is back
   always_comb begin
     next_req = read_i;
     next_we = 1'b0;
@@ -79,14 +79,14 @@ module ila_update_engine_links
     end
 
     if (delete_write_q) begin
-      next_req = del_prev_q.found;
+      next_req = deleted_prev_q.found;
       next_we = 1'b1;
-      next_addr = del_prev_q.rule;
-      next_wdata = del_next_q;
-      prev_req = del_next_q.found;
+      next_addr = deleted_prev_q.rule;
+      next_wdata = deleted_next_q;
+      prev_req = deleted_next_q.found;
       prev_we = 1'b1;
-      prev_addr = del_next_q.rule;
-      prev_wdata = del_prev_q;
+      prev_addr = deleted_next_q.rule;
+      prev_wdata = deleted_prev_q;
     end
   end
 
@@ -96,16 +96,16 @@ module ila_update_engine_links
       delete_read_q <= 1'b0;
       delete_data_q <= 1'b0;
       delete_write_q <= 1'b0;
-      del_next_q <= '0;
-      del_prev_q <= '0;
+      deleted_next_q <= '0;
+      deleted_prev_q <= '0;
     end else begin
       insert_q <= insert_i;
       delete_read_q <= delete_i;
       delete_data_q <= delete_read_q;
       delete_write_q <= delete_data_q;
       if (delete_data_q) begin
-        del_next_q <= next_o;
-        del_prev_q <= prev_o;
+        deleted_next_q <= next_o;
+        deleted_prev_q <= prev_o;
       end
     end
   end
@@ -138,6 +138,7 @@ module ila_update_engine_links
 
   assign busy_o = insert_q || delete_read_q || delete_data_q || delete_write_q;
 
+  // checks
   `ILA_ASSERT_KNOWN(a_read_known, read_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_insert_known, insert_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_delete_known, delete_i, clk_i, rst_ni)

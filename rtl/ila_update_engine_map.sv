@@ -25,7 +25,7 @@ module ila_update_engine_map
     output logic [NUM_BANKS-1:0] bank_any_o
 );
 
-  localparam logic [WORD_BITS-1:0] ONES = '1;
+  localparam logic [WORD_BITS-1:0] Ones = '1;
 
   typedef enum logic [1:0] {
     SEARCH_IDLE,
@@ -41,39 +41,39 @@ module ila_update_engine_map
   logic [MAP_WORDS-1:0] all_q;
   logic [MAP_WORDS-1:0] all_d;
 
-  // range masks
+  // word mask of a range, from the edge masks of its end words
   function automatic logic [WORD_BITS-1:0] range_word(
       input logic [WORD_SEL_W-1:0] word, input entry_range_t range,
-      input logic [WORD_BITS-1:0] lo_therm, input logic [WORD_BITS-1:0] hi_therm);
+      input logic [WORD_BITS-1:0] lo_edge, input logic [WORD_BITS-1:0] hi_edge);
     logic [WORD_SEL_W-1:0] lo_word;
     logic [WORD_SEL_W-1:0] hi_word;
     logic [ WORD_BITS-1:0] lo_mask;
     logic [ WORD_BITS-1:0] hi_mask;
     lo_word = range.lo[ENTRY_W-1:BIT_SEL_W];
     hi_word = range.hi[ENTRY_W-1:BIT_SEL_W];
-    lo_mask = (word > lo_word) ? ONES : ((word == lo_word) ? lo_therm : '0);
-    hi_mask = (word < hi_word) ? ONES : ((word == hi_word) ? hi_therm : '0);
+    lo_mask = (word > lo_word) ? Ones : ((word == lo_word) ? lo_edge : '0);
+    hi_mask = (word < hi_word) ? Ones : ((word == hi_word) ? hi_edge : '0);
     return range.valid ? (lo_mask & hi_mask) : '0;
   endfunction
 
-  logic [WORD_BITS-1:0] set_lo_therm;
-  logic [WORD_BITS-1:0] set_hi_therm;
-  logic [WORD_BITS-1:0] clr_lo_therm;
-  logic [WORD_BITS-1:0] clr_hi_therm;
+  logic [WORD_BITS-1:0] set_lo_edge;
+  logic [WORD_BITS-1:0] set_hi_edge;
+  logic [WORD_BITS-1:0] clear_lo_edge;
+  logic [WORD_BITS-1:0] clear_hi_edge;
 
-  assign set_lo_therm = ONES << set_i.lo[BIT_SEL_W-1:0];
-  assign set_hi_therm = ~((ONES << set_i.hi[BIT_SEL_W-1:0]) << 1);
-  assign clr_lo_therm = ONES << clr_i.lo[BIT_SEL_W-1:0];
-  assign clr_hi_therm = ~((ONES << clr_i.hi[BIT_SEL_W-1:0]) << 1);
+  assign set_lo_edge   = Ones << set_i.lo[BIT_SEL_W-1:0];
+  assign set_hi_edge   = ~((Ones << set_i.hi[BIT_SEL_W-1:0]) << 1);
+  assign clear_lo_edge = Ones << clr_i.lo[BIT_SEL_W-1:0];
+  assign clear_hi_edge = ~((Ones << clr_i.hi[BIT_SEL_W-1:0]) << 1);
 
-  // clear before set
+  // a clear and a set in one update, the set wins
   always_comb begin
     bits_d = bits_q;
     if (update_i) begin
       for (int unsigned word = 0; word < MAP_WORDS; word++) begin
         bits_d[word] =
-            (bits_q[word] & ~range_word(WORD_SEL_W'(word), clr_i, clr_lo_therm, clr_hi_therm)) |
-            range_word(WORD_SEL_W'(word), set_i, set_lo_therm, set_hi_therm);
+            (bits_q[word] & ~range_word(WORD_SEL_W'(word), clr_i, clear_lo_edge, clear_hi_edge)) |
+            range_word(WORD_SEL_W'(word), set_i, set_lo_edge, set_hi_edge);
       end
     end
     for (int unsigned word = 0; word < MAP_WORDS; word++) begin
@@ -134,9 +134,9 @@ module ila_update_engine_map
 
   always_comb begin
     if (up_q) begin
-      bit_keep = ONES << from_bit;
+      bit_keep = Ones << from_bit;
     end else begin
-      bit_keep = ~((ONES << from_bit) << 1);
+      bit_keep = ~((Ones << from_bit) << 1);
     end
     summary = value_q ? any_q : ~all_q;
     for (int unsigned word = 0; word < MAP_WORDS; word++) begin
@@ -232,6 +232,7 @@ module ila_update_engine_map
   assign search_found_o = found_q;
   assign search_index_o = index_q;
 
+  // checks
   `ILA_ASSERT_KNOWN(a_update_known, update_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_search_known, search_i, clk_i, rst_ni)
   `ILA_ASSERT(a_search_when_idle, search_i |-> state_q == SEARCH_IDLE, clk_i, rst_ni)

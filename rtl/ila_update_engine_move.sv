@@ -58,8 +58,8 @@ module ila_update_engine_move
   logic [SPAN_W-1:0] block_count_q;
   logic [SPAN_W-1:0] block_new_q;
   logic [SPAN_W-1:0] block_shift_q;
-  logic [SPAN_W-1:0] copy_src_q;
-  logic [SPAN_W-1:0] copy_dst_q;
+  logic [SPAN_W-1:0] copy_from_q;
+  logic [SPAN_W-1:0] copy_to_q;
   logic [SPAN_W-1:0] copy_left_q;
   logic [SPAN_W-1:0] copy_total_q;
   logic [COUNT_W-1:0] moves_q;
@@ -138,7 +138,7 @@ module ila_update_engine_move
 
       MOVE_COPY_READ: begin
         mirror_req_o = 1'b1;
-        mirror_addr_o = copy_src_q[ENTRY_W-1:0];
+        mirror_addr_o = copy_from_q[ENTRY_W-1:0];
         state_d = MOVE_COPY_WAIT_DATA;
       end
 
@@ -192,8 +192,8 @@ module ila_update_engine_move
       block_count_q <= '0;
       block_new_q <= '0;
       block_shift_q <= '0;
-      copy_src_q <= '0;
-      copy_dst_q <= '0;
+      copy_from_q <= '0;
+      copy_to_q <= '0;
       copy_left_q <= '0;
       copy_total_q <= '0;
       moves_q <= '0;
@@ -238,14 +238,14 @@ module ila_update_engine_move
           copy_left_q  <= min_span(block_shift_q, block_count_q);
           copy_total_q <= min_span(block_shift_q, block_count_q);
           if (block_shift_q >= block_count_q) begin
-            copy_src_q <= block_base_q;
-            copy_dst_q <= block_new_q;
+            copy_from_q <= block_base_q;
+            copy_to_q   <= block_new_q;
           end else if (chain_up_q) begin
-            copy_src_q <= block_base_q;
-            copy_dst_q <= block_base_q + block_count_q;
+            copy_from_q <= block_base_q;
+            copy_to_q   <= block_base_q + block_count_q;
           end else begin
-            copy_src_q <= block_base_q + block_count_q - block_shift_q;
-            copy_dst_q <= block_new_q;
+            copy_from_q <= block_base_q + block_count_q - block_shift_q;
+            copy_to_q   <= block_new_q;
           end
         end
 
@@ -254,15 +254,15 @@ module ila_update_engine_move
           commit_q.set.lo <= block_new_q[ENTRY_W-1:0];
           commit_q.set.hi <= ENTRY_W'(block_new_q + block_count_q - 1'b1);
           commit_q.clr.valid <= 1'b1;
-          commit_q.clr.lo <= copy_src_q[ENTRY_W-1:0];
-          commit_q.clr.hi <= ENTRY_W'(copy_src_q + copy_total_q - 1'b1);
+          commit_q.clr.lo <= copy_from_q[ENTRY_W-1:0];
+          commit_q.clr.hi <= ENTRY_W'(copy_from_q + copy_total_q - 1'b1);
           fill_q.valid <= 1'b1;
-          fill_q.lo <= copy_dst_q[ENTRY_W-1:0];
-          fill_q.hi <= ENTRY_W'(copy_dst_q + copy_total_q - 1'b1);
+          fill_q.lo <= copy_to_q[ENTRY_W-1:0];
+          fill_q.hi <= ENTRY_W'(copy_to_q + copy_total_q - 1'b1);
         end
 
         MOVE_COPY_LOAD: begin
-          write_q.index <= copy_dst_q[ENTRY_W-1:0];
+          write_q.index <= copy_to_q[ENTRY_W-1:0];
           write_q.pattern <= mirror_rdata_i.pattern;
           write_q.action <= mirror_rdata_i.action;
           write_rule_q <= mirror_rdata_i.rule;
@@ -270,8 +270,8 @@ module ila_update_engine_move
 
         MOVE_COPY_WAIT: begin
           if (write_take) begin
-            copy_src_q  <= copy_src_q + 1'b1;
-            copy_dst_q  <= copy_dst_q + 1'b1;
+            copy_from_q <= copy_from_q + 1'b1;
+            copy_to_q   <= copy_to_q + 1'b1;
             copy_left_q <= copy_left_q - 1'b1;
           end
         end
@@ -298,6 +298,7 @@ module ila_update_engine_move
   assign commit_o = commit_q;
   assign fill_o = fill_q;
 
+  // checks
   `ILA_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
   `ILA_ASSERT(a_start_when_idle, start_i |-> state_q == MOVE_IDLE, clk_i, rst_ni)
   `ILA_ASSERT(a_start_has_chain, start_i |-> up_i || down_i, clk_i, rst_ni)

@@ -27,28 +27,28 @@ module ila_update_engine_order
     output logic [ENTRY_W:0] occupied_o
 );
 
-  // Commands wait here in command order from their plan to their completion. A delete or a
-  // refusal queued behind an insert lets the plan stage go on to the next command.
-  localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned CPL_DEPTH = 2;
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned CompletionDepth = 2;
 
   order_t head;
   logic order_full;
   logic order_empty;
-  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  logic [$clog2(OrderDepth+1)-1:0] order_count;
   logic cpl_push;
   cpl_t cpl_data;
   logic cpl_full;
   logic cpl_empty;
-  logic [$clog2(CPL_DEPTH+1)-1:0] cpl_count;
+  logic [$clog2(CompletionDepth+1)-1:0] cpl_count;
   logic refuse_done;
   logic delete_done;
   logic pop;
   logic [ENTRY_W:0] occupied_q;
 
+  // commands in order from plan to completion, so a delete or a refusal queued behind an insert
+  // frees the plan stage for the next command
   ila_fifo #(
       .Width($bits(order_t)),
-      .Depth(ORDER_DEPTH)
+      .Depth(OrderDepth)
   ) u_order_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -84,7 +84,7 @@ module ila_update_engine_order
 
   ila_fifo #(
       .Width($bits(cpl_t)),
-      .Depth(CPL_DEPTH)
+      .Depth(CompletionDepth)
   ) u_cpl_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -100,7 +100,7 @@ module ila_update_engine_order
   assign cpl_valid_o = !cpl_empty;
   assign cpl_room_o  = !cpl_full;
 
-  // entries committed, changed by the commit changes of inserts and deletes
+  // committed entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupied_q <= '0;
@@ -113,14 +113,15 @@ module ila_update_engine_order
 
   assign occupied_o = occupied_q;
 
+  // checks
   `ILA_ASSERT_KNOWN(a_push_known, push_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_insert_commit_known, insert_commit_i, clk_i, rst_ni)
   `ILA_ASSERT(a_no_overflow, push_i |-> !order_full, clk_i, rst_ni)
   `ILA_ASSERT(a_insert_at_head, insert_commit_i |-> head_insert_o && !cpl_full, clk_i, rst_ni)
   `ILA_ASSERT(a_one_leaves, $onehot0({refuse_done, delete_done, insert_commit_i}), clk_i, rst_ni)
   `ILA_ASSERT(a_cpl_room, cpl_push |-> !cpl_full, clk_i, rst_ni)
-  `ILA_ASSERT(a_order_count, 32'(order_count) <= ORDER_DEPTH, clk_i, rst_ni)
-  `ILA_ASSERT(a_cpl_count, 32'(cpl_count) <= CPL_DEPTH, clk_i, rst_ni)
+  `ILA_ASSERT(a_order_count, 32'(order_count) <= OrderDepth, clk_i, rst_ni)
+  `ILA_ASSERT(a_cpl_count, 32'(cpl_count) <= CompletionDepth, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_commit_stable, commit_valid_o, commit_ready_i, commit_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `ILA_ASSERT(a_delete_range, commit_valid_o |-> head.clr.valid && head.clr.lo <= head.clr.hi,

@@ -36,9 +36,9 @@ module ila_update_engine_plan
     input  link_t                  prev_link_i
 );
 
-  // Tracker 0 follows the upper chain, then the lower chain of the upward split. Tracker 1
-  // follows the lower chain of the downward split in the same walk.
-  localparam int unsigned TRACKERS = 2;
+  // tracker 0 walks the upper chain and then the lower chain of the upward split, and tracker 1
+  // walks the lower chain of the downward split in the same walk
+  localparam int unsigned Trackers = 2;
 
   plan_state_e state_q;
   plan_state_e state_d;
@@ -86,12 +86,12 @@ module ila_update_engine_plan
   logic [SPAN_W-1:0] block_end_q;
 
   // trackers
-  logic [TRACKERS-1:0] active_q;
-  logic [TRACKERS-1:0][REACH_W-1:0] reach_q;
-  logic [TRACKERS-1:0] moved_q;
-  logic [TRACKERS-1:0][SPAN_W-1:0] part_q;
-  logic [TRACKERS-1:0][SPAN_W-1:0] cost_q;
-  logic [TRACKERS-1:0][RULE_W-1:0] far_rule_q;
+  logic [Trackers-1:0] active_q;
+  logic [Trackers-1:0][REACH_W-1:0] reach_q;
+  logic [Trackers-1:0] moved_q;
+  logic [Trackers-1:0][SPAN_W-1:0] part_q;
+  logic [Trackers-1:0][SPAN_W-1:0] cost_q;
+  logic [Trackers-1:0][RULE_W-1:0] far_rule_q;
 
   // results
   logic done_q;
@@ -116,9 +116,9 @@ module ila_update_engine_plan
   logic down_short;
   logic down_out;
   logic downward;
-  logic [TRACKERS-1:0][REACH_W-1:0] shift;
-  logic [TRACKERS-1:0] whole;
-  logic [TRACKERS-1:0] moves;
+  logic [Trackers-1:0][REACH_W-1:0] shift;
+  logic [Trackers-1:0] whole;
+  logic [Trackers-1:0] moves;
 
   function automatic logic [REACH_W-1:0] reach_of(input logic [SPAN_W-1:0] position);
     return REACH_W'(position);
@@ -126,9 +126,8 @@ module ila_update_engine_plan
 
   assign gap_fits = (gap_end_q - gap_lo_q) >= count_q;
 
-  // The next block is read before the current one is costed, so a walk can read one block past
-  // the end of its chain. Trackers that have stopped ignore it. Read data returns two cycles
-  // after the request.
+  // walk control, the next block is read before the current one is costed, so a walk reads one
+  // block past the end of its chain, which the stopped trackers ignore
   assign walk_on = (state_q == PLAN_WALK) && link_valid_q && !stopping_q && more_q
                    && (|active_q) && !early_q;
   assign walk_end = (state_q == PLAN_WALK) && stopping_q && !read_valid_q && !data_valid_q
@@ -217,7 +216,7 @@ module ila_update_engine_plan
 
   // displacement of the block under each split, and its writes min(d, m)
   always_comb begin
-    for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       if (walk_up_q) begin
         shift[tracker] = reach_q[tracker] - reach_of(block_base_q);
         whole[tracker] = $signed(reach_q[tracker]) >= $signed(reach_of(block_end_q));
@@ -420,7 +419,7 @@ module ila_update_engine_plan
       end
 
       if (block_valid_q) begin
-        for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+        for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
           moved_q[tracker] <= moves[tracker];
           part_q[tracker]  <= whole[tracker] ? block_count_q : SPAN_W'(shift[tracker]);
           if (moves[tracker]) begin
@@ -436,7 +435,7 @@ module ila_update_engine_plan
         end
       end
 
-      for (int unsigned tracker = 0; tracker < TRACKERS; tracker++) begin
+      for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
         if (moved_q[tracker]) begin
           cost_q[tracker] <= cost_q[tracker] + part_q[tracker];
         end
@@ -454,6 +453,7 @@ module ila_update_engine_plan
   assign down_far_rule_o = down_far_rule_q;
   assign down_target_o = down_target_q;
 
+  // checks
   `ILA_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
   `ILA_ASSERT(a_start_when_idle, start_i |-> state_q == PLAN_IDLE, clk_i, rst_ni)
   `ILA_ASSERT(a_count_positive, start_i |-> count_i != '0, clk_i, rst_ni)
@@ -470,7 +470,7 @@ module ila_update_engine_plan
               done_q && !downward_q |-> up_need_q + down_need_q == (gap_fits ? '0 : short_q),
               clk_i, rst_ni)
 
-  // walk results are set only where the walk produces them
+  // walk results
   `ILA_ASSERT(a_data_after_read, data_valid_q |-> $past(read_valid_q), clk_i, rst_ni)
   `ILA_ASSERT(a_ran_out_at_end, $rose(ran_out_q) |-> $past(walk_end), clk_i, rst_ni)
   `ILA_ASSERT(a_early_at_stop, $rose(stopped_early_q) |-> $past

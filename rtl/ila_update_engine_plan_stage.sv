@@ -55,7 +55,7 @@ module ila_update_engine_plan_stage
   plan_stage_e state_d;
 
   // command
-  rule_hdr_t hdr_q;
+  rule_hdr_t header_q;
   logic [SPAN_W-1:0] region_lo_q;
   logic [SPAN_W-1:0] region_end_q;
   logic [SPAN_W-1:0] count_q;
@@ -90,7 +90,7 @@ module ila_update_engine_plan_stage
   logic plan_read;
   logic [RULE_W-1:0] plan_read_rule;
 
-  logic hdr_take;
+  logic header_take;
   logic refuse_now;
   logic table_start;
   logic exact;
@@ -121,29 +121,33 @@ module ila_update_engine_plan_stage
     return order;
   endfunction
 
-  // A header refused by its status needs no table state, so it is taken at once, also while an
-  // insert's bookkeeping is still open. Every other command waits for that bookkeeping.
+  // a header refused by its status needs no table state and is taken at once, even while an
+  // insert's bookkeeping is open
   assign refuse_now = (state_q == PS_IDLE) && hdr_valid_i && (hdr_i.status != ST_OK)
                       && order_room_i;
   assign table_start = (state_q == PS_IDLE) && hdr_valid_i && (hdr_i.status == ST_OK)
                        && order_room_i && !insert_open_q && !links_busy_i;
-  assign exact = search_found_i && (search_index_i == hdr_q.rule);
-  assign full = COUNT_W'(region_free_i) < hdr_q.entries;
-  assign hdr_take = hdr_valid_i && hdr_ready_o;
+  assign exact = search_found_i && (search_index_i == header_q.rule);
+  assign full = COUNT_W'(region_free_i) < header_q.entries;
+  assign header_take = hdr_valid_i && hdr_ready_o;
 
   always_comb begin
     state_d = state_q;
     hdr_ready_o = 1'b0;
     hdr_accept_o = 1'b0;
     order_push_o = 1'b0;
-    order_o = make_order(ORDER_REFUSE, '0,
-                         make_cpl(hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, refuse_q, '0, '0));
+    order_o = make_order(
+      ORDER_REFUSE,
+      '0,
+      make_cpl(
+        header_q.raw_opcode, header_q.profile, header_q.rule, refuse_q, '0, '0)
+    );
     search_o = 1'b0;
-    search_from_o = hdr_q.rule;
+    search_from_o = header_q.rule;
     search_up_o = 1'b1;
     map_clear_o = 1'b0;
     rule_req_o = 1'b0;
-    rule_addr_o = hdr_q.rule;
+    rule_addr_o = header_q.rule;
     link_read_o = 1'b0;
     link_delete_o = 1'b0;
     plan_start = 1'b0;
@@ -175,11 +179,11 @@ module ila_update_engine_plan_stage
       // the search from the rule number tells presence and the next rule at once
       PS_FIND_RULE: begin
         if (search_done_i) begin
-          if (hdr_q.opcode == OP_DELETE) begin
+          if (header_q.opcode == OP_DELETE) begin
             state_d = exact ? PS_DEL_READ : PS_REFUSE;
           end else if (exact) begin
             state_d = PS_REFUSE;
-          end else if (SPAN_W'(hdr_q.rule) == region_lo_q) begin
+          end else if (SPAN_W'(header_q.rule) == region_lo_q) begin
             rule_req_o = search_found_i;
             rule_addr_o = search_index_i;
             state_d = PS_FULL;
@@ -187,7 +191,7 @@ module ila_update_engine_plan_stage
             rule_req_o = search_found_i;
             rule_addr_o = search_index_i;
             search_o = 1'b1;
-            search_from_o = hdr_q.rule - 1'b1;
+            search_from_o = header_q.rule - 1'b1;
             search_up_o = 1'b0;
             state_d = PS_FIND_PREV;
           end
@@ -224,12 +228,12 @@ module ila_update_engine_plan_stage
             ORDER_REFUSE,
             '0,
             make_cpl(
-              hdr_q.raw_opcode,
-              hdr_q.profile,
-              hdr_q.rule,
+              header_q.raw_opcode,
+              header_q.profile,
+              header_q.rule,
               refuse_q,
-              hdr_q.entries,
-              hdr_q.field_count)
+              header_q.entries,
+              header_q.field_count)
           );
         end
         state_d = PS_IDLE;
@@ -251,7 +255,12 @@ module ila_update_engine_plan_stage
           ORDER_INSERT,
           '0,
           make_cpl(
-            hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK, hdr_q.entries, hdr_q.field_count)
+            header_q.raw_opcode,
+            header_q.profile,
+            header_q.rule,
+            ST_OK,
+            header_q.entries,
+            header_q.field_count)
         );
         state_d = PS_IDLE;
       end
@@ -280,7 +289,12 @@ module ila_update_engine_plan_stage
           ORDER_DELETE,
           delete_range_q,
           make_cpl(
-            hdr_q.raw_opcode, hdr_q.profile, hdr_q.rule, ST_OK, COUNT_W'(delete_count_q), '0)
+            header_q.raw_opcode,
+            header_q.profile,
+            header_q.rule,
+            ST_OK,
+            COUNT_W'(delete_count_q),
+            '0)
         );
         state_d = PS_IDLE;
       end
@@ -292,7 +306,7 @@ module ila_update_engine_plan_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PS_IDLE;
-      hdr_q <= '0;
+      header_q <= '0;
       region_lo_q <= '0;
       region_end_q <= SPAN_W'(NUM_ENTRIES);
       count_q <= '0;
@@ -328,7 +342,7 @@ module ila_update_engine_plan_stage
       unique case (state_q)
         PS_IDLE: begin
           if (table_start) begin
-            hdr_q <= hdr_i;
+            header_q <= hdr_i;
             region_lo_q <= SPAN_W'(hdr_i.first_bank) * SPAN_W'(BANK_ENTRIES);
             region_end_q <= (SPAN_W'(hdr_i.last_bank) + 1'b1) * SPAN_W'(BANK_ENTRIES);
             count_q <= SPAN_W'(hdr_i.entries);
@@ -341,10 +355,10 @@ module ila_update_engine_plan_stage
           if (search_done_i) begin
             next_found_q <= search_found_i;
             next_rule_q <= search_index_i;
-            refuse_q <= (hdr_q.opcode == OP_DELETE) ? ST_NOT_FOUND : ST_EXISTS;
+            refuse_q <= (header_q.opcode == OP_DELETE) ? ST_NOT_FOUND : ST_EXISTS;
             gap_lo_q <= region_lo_q;
             gap_end_q <= region_end_q;
-            next_read_q[0] <= (hdr_q.opcode == OP_INSERT) && !exact && search_found_i;
+            next_read_q[0] <= (header_q.opcode == OP_INSERT) && !exact && search_found_i;
           end
         end
 
@@ -377,12 +391,12 @@ module ila_update_engine_plan_stage
   end
 
   // the first search starts in the cycle the header is first seen
-  assign search_first_bank_o = (state_q == PS_IDLE) ? hdr_i.first_bank : hdr_q.first_bank;
-  assign search_last_bank_o = (state_q == PS_IDLE) ? hdr_i.last_bank : hdr_q.last_bank;
-  assign region_first_bank_o = hdr_q.first_bank;
-  assign region_last_bank_o = hdr_q.last_bank;
+  assign search_first_bank_o = (state_q == PS_IDLE) ? hdr_i.first_bank : header_q.first_bank;
+  assign search_last_bank_o = (state_q == PS_IDLE) ? hdr_i.last_bank : header_q.last_bank;
+  assign region_first_bank_o = header_q.first_bank;
+  assign region_last_bank_o = header_q.last_bank;
   assign link_rule_o = plan_read_rule;
-  assign rule_o = hdr_q.rule;
+  assign rule_o = header_q.rule;
   assign space_free_o = delete_range_q;
 
   // chain costing
@@ -390,7 +404,7 @@ module ila_update_engine_plan_stage
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (plan_start),
-      .rule_i         (hdr_q.rule),
+      .rule_i         (header_q.rule),
       .count_i        (count_q),
       .gap_lo_i       (gap_lo_q),
       .gap_end_i      (gap_end_q),
@@ -418,8 +432,8 @@ module ila_update_engine_plan_stage
 
   // handoff, held while the insert's bookkeeping is open
   assign plan_valid_o = insert_open_q;
-  assign plan_o.rule = hdr_q.rule;
-  assign plan_o.action = hdr_q.action;
+  assign plan_o.rule = header_q.rule;
+  assign plan_o.action = header_q.action;
   assign plan_o.count = count_q;
   assign plan_o.place = plan_place;
   assign plan_o.next = '{found: next_found_q, rule: next_rule_q};
@@ -433,20 +447,20 @@ module ila_update_engine_plan_stage
   assign plan_o.down_far_rule = plan_down_far_rule;
   assign plan_o.down_target = plan_down_target;
 
-  // headers
+  // checks on headers
   `ILA_ASSERT_KNOWN(a_hdr_valid_known, hdr_valid_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_hdr_known, !hdr_valid_i || !$isunknown(hdr_i), clk_i, rst_ni)
   `ILA_ASSERT(a_hdr_held, hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(hdr_i), clk_i,
               rst_ni)
   `ILA_ASSERT(
       a_hdr_seen,
-      state_q inside {PS_FIND_RULE, PS_FIND_PREV, PS_FULL, PS_REFUSE, PS_DEL_READ} |-> hdr_valid_i && hdr_i == hdr_q,
+      state_q inside {PS_FIND_RULE, PS_FIND_PREV, PS_FULL, PS_REFUSE, PS_DEL_READ} |-> hdr_valid_i && hdr_i == header_q,
       clk_i, rst_ni)
-  `ILA_ASSERT(a_accept_insert_only, hdr_accept_o |-> hdr_q.opcode == OP_INSERT, clk_i, rst_ni)
+  `ILA_ASSERT(a_accept_insert_only, hdr_accept_o |-> header_q.opcode == OP_INSERT, clk_i, rst_ni)
   `ILA_ASSERT(a_take_has_header, hdr_ready_o |-> hdr_valid_i, clk_i, rst_ni)
   `ILA_ASSERT(
       a_insert_counted,
-      hdr_take && hdr_i.status == ST_OK && hdr_i.opcode == OP_INSERT |-> hdr_i.entries != '0,
+      header_take && hdr_i.status == ST_OK && hdr_i.opcode == OP_INSERT |-> hdr_i.entries != '0,
       clk_i, rst_ni)
   `ILA_ASSERT(a_ok_opcode,
               hdr_valid_i && hdr_i.status == ST_OK |-> hdr_i.opcode inside {OP_INSERT, OP_DELETE},
@@ -456,7 +470,7 @@ module ila_update_engine_plan_stage
       hdr_valid_i && hdr_i.status == ST_OK |-> BANK_SEL_W'(hdr_i.rule[RULE_W-1:BANK_ADDR_W]) >= hdr_i.first_bank && BANK_SEL_W'(hdr_i.rule[RULE_W-1:BANK_ADDR_W]) <= hdr_i.last_bank,
       clk_i, rst_ni)
 
-  // the order queue has room for every push, and table work waits for open bookkeeping
+  // order queue and bookkeeping
   `ILA_ASSERT(a_push_room, order_push_o |-> order_room_i, clk_i, rst_ni)
   `ILA_ASSERT(a_one_open_insert, state_q == PS_HANDOFF |-> !insert_open_q, clk_i, rst_ni)
   `ILA_ASSERT(a_closed_before_table,
@@ -473,7 +487,8 @@ module ila_update_engine_plan_stage
       state_q == PS_PLAN && plan_done |-> plan_place >= region_lo_q && plan_place + count_q <= region_end_q,
       clk_i, rst_ni)
   `ILA_ASSERT(a_search_idle, search_o |-> !search_busy_i, clk_i, rst_ni)
-  `ILA_ASSERT(a_full_settled, state_q == PS_FULL && hdr_take |-> region_free_valid_i, clk_i, rst_ni)
+  `ILA_ASSERT(a_full_settled, state_q == PS_FULL && header_take |-> region_free_valid_i, clk_i,
+              rst_ni)
   `ILA_ASSERT(a_one_read, next_read_q == '0 || prev_read_q == '0, clk_i, rst_ni)
 
   `ILA_COVER(c_downward_split, state_q == PS_PLAN && plan_done && plan_downward, clk_i, rst_ni)

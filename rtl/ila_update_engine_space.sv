@@ -17,36 +17,36 @@ module ila_update_engine_space
     output logic                  region_free_valid_o
 );
 
-  localparam int unsigned BANK_COUNT_W = BANK_ADDR_W + 1;
-  localparam int unsigned PAIR_W = BANK_COUNT_W + 1;
-  localparam int unsigned PAIRS = NUM_BANKS / 2;
+  localparam int unsigned BankCountW = BANK_ADDR_W + 1;
+  localparam int unsigned PairW = BankCountW + 1;
+  localparam int unsigned Pairs = NUM_BANKS / 2;
 
-  // cycles from an update or a new region to a region count that includes it
-  localparam int unsigned SETTLE = 4;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  // cycles from an update or a region change to a trusted region count
+  localparam int unsigned SettleCycles = 4;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
-  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] bank_free_q;
-  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] fill_part_q;
-  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] free_part_q;
+  logic [NUM_BANKS-1:0][BankCountW-1:0] bank_free_q;
+  logic [NUM_BANKS-1:0][BankCountW-1:0] fill_part_q;
+  logic [NUM_BANKS-1:0][BankCountW-1:0] free_part_q;
   logic apply_q;
-  logic [PAIRS-1:0][PAIR_W-1:0] region_pair_q;
+  logic [Pairs-1:0][PairW-1:0] region_pair_q;
   logic [SPAN_W-1:0] region_free_q;
   logic [SPAN_W-1:0] region_free;
   logic [BANK_SEL_W-1:0] first_bank_q;
   logic [BANK_SEL_W-1:0] last_bank_q;
-  logic [SETTLE_W-1:0] settle_q;
+  logic [SettleW-1:0] settle_q;
 
-  function automatic logic [BANK_COUNT_W-1:0] bank_part(input entry_range_t range,
-                                                        input logic [BANK_SEL_W-1:0] bank);
-    logic [  BANK_SEL_W-1:0] lo_bank;
-    logic [  BANK_SEL_W-1:0] hi_bank;
-    logic [BANK_COUNT_W-1:0] lo_offset;
-    logic [BANK_COUNT_W-1:0] hi_offset;
+  function automatic logic [BankCountW-1:0] bank_part(input entry_range_t range,
+                                                      input logic [BANK_SEL_W-1:0] bank);
+    logic [BANK_SEL_W-1:0] lo_bank;
+    logic [BANK_SEL_W-1:0] hi_bank;
+    logic [BankCountW-1:0] lo_offset;
+    logic [BankCountW-1:0] hi_offset;
     lo_bank = BANK_SEL_W'(range.lo[ENTRY_W-1:BANK_ADDR_W]);
     hi_bank = BANK_SEL_W'(range.hi[ENTRY_W-1:BANK_ADDR_W]);
-    lo_offset = (bank == lo_bank) ? BANK_COUNT_W'(range.lo[BANK_ADDR_W-1:0]) : '0;
-    hi_offset = (bank == hi_bank) ? BANK_COUNT_W'(range.hi[BANK_ADDR_W-1:0])
-                                  : BANK_COUNT_W'(BANK_ENTRIES - 1);
+    lo_offset = (bank == lo_bank) ? BankCountW'(range.lo[BANK_ADDR_W-1:0]) : '0;
+    hi_offset = (bank == hi_bank) ? BankCountW'(range.hi[BANK_ADDR_W-1:0])
+                                  : BankCountW'(BANK_ENTRIES - 1);
     if (!range.valid || bank < lo_bank || bank > hi_bank) begin
       return '0;
     end
@@ -79,7 +79,7 @@ module ila_update_engine_space
   // counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_free_q <= {NUM_BANKS{BANK_COUNT_W'(BANK_ENTRIES)}};
+      bank_free_q <= {NUM_BANKS{BankCountW'(BANK_ENTRIES)}};
     end else if (apply_q) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         bank_free_q[bank] <= bank_free_q[bank] + free_part_q[bank] - fill_part_q[bank];
@@ -90,7 +90,7 @@ module ila_update_engine_space
   // free entries of the command's region, two cycles behind the counts
   always_comb begin
     region_free = '0;
-    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
       region_free = region_free + SPAN_W'(region_pair_q[pair]);
     end
   end
@@ -100,27 +100,27 @@ module ila_update_engine_space
       region_pair_q <= '0;
       region_free_q <= '0;
     end else begin
-      for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+      for (int unsigned pair = 0; pair < Pairs; pair++) begin
         region_pair_q[pair] <= (in_region(BANK_SEL_W'(2 * pair), first_bank_i, last_bank_i) ?
-                                PAIR_W'(bank_free_q[2*pair]) : '0) +
+                                PairW'(bank_free_q[2*pair]) : '0) +
             (in_region(BANK_SEL_W'(2 * pair + 1), first_bank_i, last_bank_i) ?
-             PAIR_W'(bank_free_q[2*pair+1]) : '0);
+             PairW'(bank_free_q[2*pair+1]) : '0);
       end
       region_free_q <= region_free;
     end
   end
 
-  // the region count is trusted once no update or region change is still on its way
+  // settle timer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_bank_q <= '0;
       last_bank_q <= '0;
-      settle_q <= SETTLE_W'(SETTLE);
+      settle_q <= SettleW'(SettleCycles);
     end else begin
       first_bank_q <= first_bank_i;
       last_bank_q  <= last_bank_i;
       if (update_i || first_bank_i != first_bank_q || last_bank_i != last_bank_q) begin
-        settle_q <= SETTLE_W'(SETTLE);
+        settle_q <= SettleW'(SettleCycles);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -130,14 +130,14 @@ module ila_update_engine_space
   assign region_free_o = region_free_q;
   assign region_free_valid_o = (settle_q == '0);
 
+  // checks
   `ILA_ASSERT_KNOWN(a_update_known, update_i, clk_i, rst_ni)
   `ILA_ASSERT(
       a_update_ranges_ordered,
       update_i |-> (!fill_i.valid || fill_i.lo <= fill_i.hi) && (!free_i.valid || free_i.lo <= free_i.hi),
       clk_i, rst_ni)
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
-    `ILA_ASSERT(a_bank_free_bounded, bank_free_q[bank] <= BANK_COUNT_W'(BANK_ENTRIES), clk_i,
-                rst_ni)
+    `ILA_ASSERT(a_bank_free_bounded, bank_free_q[bank] <= BankCountW'(BANK_ENTRIES), clk_i, rst_ni)
     `ILA_ASSERT(a_no_overfill,
                 apply_q |-> bank_free_q[bank] + free_part_q[bank] >= fill_part_q[bank], clk_i,
                 rst_ni)

@@ -174,8 +174,8 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the mirror copy goes first, from a register, so the write handshake never drives the
-      // wide mirror port; the entry is free until its commit, so the early copy is harmless
+      // the mirror copy is written first from a register to keep the write handshake off the wide
+      // mirror port, which is harmless because the entry stays free until its commit
       WS_MIRROR: begin
         mirror_req = 1'b1;
         mirror_we = 1'b1;
@@ -317,6 +317,7 @@ module ila_update_engine_write_stage
       .fill_o          (move_fill)
   );
 
+  // checks
   `ILA_ASSERT_KNOWN(a_entry_valid_known, entry_valid_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_entry_known, !entry_take || !$isunknown({entry_i, entry_last_i}), clk_i,
                     rst_ni)
@@ -329,7 +330,7 @@ module ila_update_engine_write_stage
   `ILA_ASSERT(a_entry_last, entry_take |-> entry_last_i == (new_left_q == SPAN_W'(1)), clk_i,
               rst_ni)
 
-  // once offered, the commit change stays offered, because nothing else fills the completions
+  // nothing else fills the completion queue, so an offered commit change stays offered
   `ILA_ASSERT(a_commit_held,
               state_q == WS_COMMIT && commit_valid_o && !commit_ready_i |=> commit_valid_o, clk_i,
               rst_ni)
