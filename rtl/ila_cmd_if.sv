@@ -33,17 +33,17 @@ module ila_cmd_if
     output logic    [COUNT_W-1:0] stat_cpl_moves_o
 );
 
-  localparam int unsigned MAX_IN_PROGRESS = 4;
-  localparam int unsigned PROGRESS_W = $clog2(MAX_IN_PROGRESS + 1);
-  localparam int unsigned CPL_DEPTH = 2;
-  localparam int unsigned BEAT_W = 3;
-  localparam logic [BEAT_W-1:0] BEAT_ACTION = 3'd1;
-  localparam logic [BEAT_W-1:0] BEAT_PATTERN = 3'd2;
-  localparam logic [BEAT_W-1:0] BEAT_INSERT_LAST = BEAT_W'(INSERT_BEATS - 1);
-  localparam logic [BEAT_W-1:0] BEAT_OVER = '1;
-  localparam int unsigned HDR_RULE_W = 13;
-  localparam int unsigned RULE_BANK_W = HDR_RULE_W - BANK_ADDR_W;
-  localparam int unsigned BEAT_HALF_W = CMD_W / 2;
+  localparam int unsigned MaxInProgress = 4;
+  localparam int unsigned ProgressW = $clog2(MaxInProgress + 1);
+  localparam int unsigned CompletionDepth = 2;
+  localparam int unsigned BeatW = 3;
+  localparam logic [BeatW-1:0] BeatAction = 3'd1;
+  localparam logic [BeatW-1:0] BeatPattern = 3'd2;
+  localparam logic [BeatW-1:0] BeatInsertLast = BeatW'(INSERT_BEATS - 1);
+  localparam logic [BeatW-1:0] BeatOver = '1;
+  localparam int unsigned HeaderRuleW = 13;
+  localparam int unsigned RuleBankW = HeaderRuleW - BANK_ADDR_W;
+  localparam int unsigned HalfBeatW = CMD_W / 2;
 
   // reserved header bits are ignored on purpose
   // verilator lint_off UNUSEDSIGNAL
@@ -58,41 +58,41 @@ module ila_cmd_if
 
   logic in_packet_q;
   logic in_packet_d;
-  logic [BEAT_W-1:0] beat_q;
-  logic [BEAT_W-1:0] beat_d;
+  logic [BeatW-1:0] beat_q;
+  logic [BeatW-1:0] beat_d;
   logic cmd_valid_q;
   logic cmd_valid_d;
   cmd_t cmd_q;
   cmd_t cmd_d;
 
   profile_t snapshot;
-  logic [RULE_BANK_W-1:0] rule_bank;
+  logic [RuleBankW-1:0] rule_bank;
   logic rule_inside;
   status_e early_status;
   opcode_e opcode;
 
   logic cpl_fire;
-  logic [PROGRESS_W-1:0] in_progress_q;
-  logic [PROGRESS_W-1:0] in_progress_d;
-  logic [NUM_PROFILES-1:0][PROGRESS_W-1:0] profile_busy_q;
-  logic [NUM_PROFILES-1:0][PROGRESS_W-1:0] profile_busy_d;
+  logic [ProgressW-1:0] in_progress_q;
+  logic [ProgressW-1:0] in_progress_d;
+  logic [NUM_PROFILES-1:0][ProgressW-1:0] profile_busy_q;
+  logic [NUM_PROFILES-1:0][ProgressW-1:0] profile_busy_d;
   logic [PROFILE_W-1:0] oldest_profile;
   cpl_t cpl_head;
   logic cpl_full;
   logic cpl_empty;
 
-  // read by the checks only, unused in synthesis
+  // read by the checks only
   // verilator lint_off UNUSEDSIGNAL
   logic order_full;
   logic order_empty;
-  logic [$clog2(MAX_IN_PROGRESS+1)-1:0] order_count;
-  logic [$clog2(CPL_DEPTH+1)-1:0] cpl_count;
+  logic [$clog2(MaxInProgress+1)-1:0] order_count;
+  logic [$clog2(CompletionDepth+1)-1:0] cpl_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // command stream intake
   assign header = cmd_header_t'(cmd_tdata_i);
   assign output_free = !cmd_valid_q || cmd_ready_i;
-  assign intake_open = in_packet_q || (in_progress_q < PROGRESS_W'(MAX_IN_PROGRESS));
+  assign intake_open = in_packet_q || (in_progress_q < ProgressW'(MaxInProgress));
   assign cmd_tready_o = rst_ni && output_free && intake_open;
 
   assign beat_fire = cmd_tvalid_i && cmd_tready_o;
@@ -103,13 +103,13 @@ module ila_cmd_if
     if (!in_packet_q) begin
       format_ok = header.opcode == OP_DELETE;
     end else begin
-      format_ok = (cmd_q.raw_opcode == OP_INSERT) && (beat_q == BEAT_INSERT_LAST);
+      format_ok = (cmd_q.raw_opcode == OP_INSERT) && (beat_q == BeatInsertLast);
     end
   end
 
   // early status from the snapshot
   assign snapshot = profiles_i[header.profile];
-  assign rule_bank = header.rule[HDR_RULE_W-1:BANK_ADDR_W];
+  assign rule_bank = header.rule[HeaderRuleW-1:BANK_ADDR_W];
   assign rule_inside = (int'(rule_bank) >= int'(snapshot.first_bank)) &&
                        (int'(rule_bank) <= int'(snapshot.last_bank));
 
@@ -138,8 +138,8 @@ module ila_cmd_if
     if (beat_fire) begin
       in_packet_d = !cmd_tlast_i;
       if (!in_packet_q) begin
-        beat_d = BEAT_ACTION;
-      end else if (beat_q != BEAT_OVER) begin
+        beat_d = BeatAction;
+      end else if (beat_q != BeatOver) begin
         beat_d = beat_q + 1'b1;
       end
     end
@@ -161,17 +161,17 @@ module ila_cmd_if
       cmd_d.snapshot = snapshot;
     end
 
-    if (beat_fire && in_packet_q && (beat_q == BEAT_ACTION)) begin
+    if (beat_fire && in_packet_q && (beat_q == BeatAction)) begin
       cmd_d.action = cmd_tdata_i[ACTION_W-1:0];
     end
 
     for (int word = 0; word < KEY_WORDS; word++) begin
       if (beat_fire && in_packet_q &&
-          (beat_q == BEAT_PATTERN + BEAT_W'(word / KEY_WORDS_PER_BEAT))) begin
+          (beat_q == BeatPattern + BeatW'(word / KEY_WORDS_PER_BEAT))) begin
         cmd_d.pattern.value[word*WORD_W+:WORD_W] =
             cmd_tdata_i[(word%KEY_WORDS_PER_BEAT)*WORD_W+:WORD_W];
         cmd_d.pattern.care[word*WORD_W+:WORD_W] =
-            cmd_tdata_i[BEAT_HALF_W+(word%KEY_WORDS_PER_BEAT)*WORD_W+:WORD_W];
+            cmd_tdata_i[HalfBeatW+(word%KEY_WORDS_PER_BEAT)*WORD_W+:WORD_W];
       end
     end
 
@@ -207,7 +207,7 @@ module ila_cmd_if
 
   ila_fifo #(
       .Width(PROFILE_W),
-      .Depth(MAX_IN_PROGRESS)
+      .Depth(MaxInProgress)
   ) u_order_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -260,7 +260,7 @@ module ila_cmd_if
   // completion queue
   ila_fifo #(
       .Width($bits(cpl_t)),
-      .Depth(CPL_DEPTH)
+      .Depth(CompletionDepth)
   ) u_cpl_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -297,11 +297,11 @@ module ila_cmd_if
   `ILA_ASSERT_STABLE(a_cpl_in_held, cpl_valid_i, cpl_ready_o, cpl_i, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cmd_stable, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_tvalid_o, cpl_tready_i, cpl_tdata_o, clk_i, rst_ni)
-  `ILA_ASSERT(a_in_progress_limit, in_progress_q <= PROGRESS_W'(MAX_IN_PROGRESS), clk_i, rst_ni)
+  `ILA_ASSERT(a_in_progress_limit, in_progress_q <= ProgressW'(MaxInProgress), clk_i, rst_ni)
   `ILA_ASSERT(a_order_count, order_count == in_progress_q, clk_i, rst_ni)
   `ILA_ASSERT(a_order_push, !(header_fire && order_full && !cpl_fire), clk_i, rst_ni)
   `ILA_ASSERT(a_cpl_without_cmd, cpl_fire |-> !order_empty, clk_i, rst_ni)
-  `ILA_ASSERT(a_cpl_excess, PROGRESS_W'(cpl_count) <= in_progress_q, clk_i, rst_ni)
+  `ILA_ASSERT(a_cpl_excess, ProgressW'(cpl_count) <= in_progress_q, clk_i, rst_ni)
   `ILA_ASSERT(a_cpl_profile, cpl_tvalid_o |-> cpl_head.profile == oldest_profile, clk_i, rst_ni)
   `ILA_ASSERT(a_last_needs_room, last_fire |-> output_free, clk_i, rst_ni)
   `ILA_COVER(c_intake_full, cmd_tvalid_i && !in_packet_q && !intake_open, clk_i, rst_ni)

@@ -44,32 +44,32 @@ module ila_reg_block
     input logic    [COUNT_W-1:0] cpl_moves_i
 );
 
-  localparam int unsigned DATA_W = AXIL_DATA_W;
-  localparam int unsigned STRB_W = DATA_W / 8;
-  localparam int unsigned PROFILE_SPAN_W = $clog2(PROFILE_STRIDE);
-  localparam int unsigned NUM_ERRORS = 2;
-  localparam int unsigned NUM_KEY_SEL_REGS = (KEY_WORDS + SELS_PER_REG - 1) / SELS_PER_REG;
-  localparam int unsigned NUM_ENC_SELS = NUM_RANGES * ENC_WORDS;
+  localparam int unsigned DataW = AXIL_DATA_W;
+  localparam int unsigned StrobeW = DataW / 8;
+  localparam int unsigned ProfileSpanW = $clog2(PROFILE_STRIDE);
+  localparam int unsigned NumErrors = 2;
+  localparam int unsigned NumKeySelRegs = (KEY_WORDS + SELS_PER_REG - 1) / SELS_PER_REG;
+  localparam int unsigned NumEncodedSels = NUM_RANGES * ENC_WORDS;
 
   // field positions
-  localparam int unsigned CTRL_ENABLE = 0;
-  localparam int unsigned CTRL_FIRST = 4;
-  localparam int unsigned CTRL_LAST = 8;
-  localparam int unsigned RANGE_STRIDE = 10;
-  localparam int unsigned RANGE_ENABLE = 0;
-  localparam int unsigned RANGE_MODE = 1;
-  localparam int unsigned RANGE_SOURCE = 4;
-  localparam int unsigned ERROR_PROFILE = 0;
-  localparam int unsigned ERROR_ADDRESS = 1;
-  localparam int unsigned STATUS_PENDING = 4;
-  localparam int unsigned STATUS_OCCUPIED = 16;
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlFirst = 4;
+  localparam int unsigned CtrlLast = 8;
+  localparam int unsigned RangeStride = 10;
+  localparam int unsigned RangeEnable = 0;
+  localparam int unsigned RangeMode = 1;
+  localparam int unsigned RangeSource = 4;
+  localparam int unsigned ErrorProfile = 0;
+  localparam int unsigned ErrorAddress = 1;
+  localparam int unsigned StatusPending = 4;
+  localparam int unsigned StatusOccupied = 16;
 
   // identification
-  localparam logic [DATA_W-1:0] CONFIG_VALUE = {
+  localparam logic [DataW-1:0] ConfigValue = {
     7'(WRITE_SPACING), 5'(RANGE_W), 12'(BANK_ENTRIES), 8'(NUM_BANKS)
   };
-  localparam logic [DATA_W-1:0] WORST0_VALUE = 32'h070F_1C1E;
-  localparam logic [DATA_W-1:0] WORST1_VALUE = 32'h0007_0F1C;
+  localparam logic [DataW-1:0] Worst0Value = 32'h070F_1C1E;
+  localparam logic [DataW-1:0] Worst1Value = 32'h0007_0F1C;
 
   typedef enum logic [2:0] {
     PRF_REG_CTRL,
@@ -96,7 +96,7 @@ module ila_reg_block
     COUNT_MOVES
   } counter_e;
 
-  localparam int unsigned NUM_COUNTERS = 5;
+  localparam int unsigned NumCounters = 5;
 
   typedef struct packed {
     access_e access;
@@ -115,9 +115,9 @@ module ila_reg_block
     result.profile = '0;
     result.target = PRF_REG_CTRL;
     if (word_addr >= REG_PROFILE_BASE && word_addr < profile_end) begin
-      result.profile = PROFILE_W'((word_addr - REG_PROFILE_BASE) >> PROFILE_SPAN_W);
+      result.profile = PROFILE_W'((word_addr - REG_PROFILE_BASE) >> ProfileSpanW);
       result.access  = ACCESS_PROFILE;
-      case (word_addr[PROFILE_SPAN_W-1:0])
+      case (word_addr[ProfileSpanW-1:0])
         PRF_CTRL: result.target = PRF_REG_CTRL;
         PRF_BUDGET: result.target = PRF_REG_BUDGET;
         PRF_RANGE: result.target = PRF_REG_RANGE;
@@ -140,25 +140,25 @@ module ila_reg_block
   endfunction
 
   // register image of a profile
-  function automatic logic [DATA_W-1:0] profile_image(profile_t profile, prf_reg_e target);
-    logic [DATA_W-1:0] image;
+  function automatic logic [DataW-1:0] profile_image(profile_t profile, prf_reg_e target);
+    logic [DataW-1:0] image;
     image = '0;
     case (target)
       PRF_REG_CTRL: begin
-        image[CTRL_ENABLE] = profile.enable;
-        image[CTRL_FIRST+:BANK_SEL_W] = profile.first_bank;
-        image[CTRL_LAST+:BANK_SEL_W] = profile.last_bank;
+        image[CtrlEnable] = profile.enable;
+        image[CtrlFirst+:BANK_SEL_W] = profile.first_bank;
+        image[CtrlLast+:BANK_SEL_W] = profile.last_bank;
       end
       PRF_REG_BUDGET: image[COUNT_W-1:0] = profile.budget;
       PRF_REG_RANGE: begin
         for (int field = 0; field < NUM_RANGES; field++) begin
-          image[field*RANGE_STRIDE+RANGE_ENABLE] = profile.ranges[field].enable;
-          image[field*RANGE_STRIDE+RANGE_MODE+:$bits(mode_e)] = profile.ranges[field].mode;
-          image[field*RANGE_STRIDE+RANGE_SOURCE+:FV_SEL_W] = profile.ranges[field].source;
+          image[field*RangeStride+RangeEnable] = profile.ranges[field].enable;
+          image[field*RangeStride+RangeMode+:$bits(mode_e)] = profile.ranges[field].mode;
+          image[field*RangeStride+RangeSource+:FV_SEL_W] = profile.ranges[field].source;
         end
       end
       default: begin
-        for (int index = 0; index < NUM_KEY_SEL_REGS; index++) begin
+        for (int index = 0; index < NumKeySelRegs; index++) begin
           if (target == prf_reg_e'(PRF_REG_KEY_SEL0 + 3'(index))) begin
             for (int slot = 0; slot < SELS_PER_REG; slot++) begin
               if (index * SELS_PER_REG + slot < KEY_WORDS) begin
@@ -174,25 +174,25 @@ module ila_reg_block
 
   // profile with one register replaced, reserved bits dropped
   function automatic profile_t profile_update(profile_t profile, prf_reg_e target,
-                                              logic [DATA_W-1:0] image);
+                                              logic [DataW-1:0] image);
     profile_t result;
     result = profile;
     case (target)
       PRF_REG_CTRL: begin
-        result.enable = image[CTRL_ENABLE];
-        result.first_bank = image[CTRL_FIRST+:BANK_SEL_W];
-        result.last_bank = image[CTRL_LAST+:BANK_SEL_W];
+        result.enable = image[CtrlEnable];
+        result.first_bank = image[CtrlFirst+:BANK_SEL_W];
+        result.last_bank = image[CtrlLast+:BANK_SEL_W];
       end
       PRF_REG_BUDGET: result.budget = image[COUNT_W-1:0];
       PRF_REG_RANGE: begin
         for (int field = 0; field < NUM_RANGES; field++) begin
-          result.ranges[field].enable = image[field*RANGE_STRIDE+RANGE_ENABLE];
-          result.ranges[field].mode = mode_e'(image[field*RANGE_STRIDE+RANGE_MODE+:$bits(mode_e)]);
-          result.ranges[field].source = image[field*RANGE_STRIDE+RANGE_SOURCE+:FV_SEL_W];
+          result.ranges[field].enable = image[field*RangeStride+RangeEnable];
+          result.ranges[field].mode   = mode_e'(image[field*RangeStride+RangeMode+:$bits(mode_e)]);
+          result.ranges[field].source = image[field*RangeStride+RangeSource+:FV_SEL_W];
         end
       end
       default: begin
-        for (int index = 0; index < NUM_KEY_SEL_REGS; index++) begin
+        for (int index = 0; index < NumKeySelRegs; index++) begin
           if (target == prf_reg_e'(PRF_REG_KEY_SEL0 + 3'(index))) begin
             for (int slot = 0; slot < SELS_PER_REG; slot++) begin
               if (index * SELS_PER_REG + slot < KEY_WORDS) begin
@@ -220,7 +220,7 @@ module ila_reg_block
   logic read_take;
   decode_t write_decode;
   decode_t read_decode;
-  logic [DATA_W-1:0] strobe_mask;
+  logic [DataW-1:0] strobe_mask;
 
   logic bvalid_q;
   logic bvalid_d;
@@ -230,16 +230,16 @@ module ila_reg_block
   logic rvalid_d;
   logic [1:0] rresp_q;
   logic [1:0] rresp_d;
-  logic [DATA_W-1:0] rdata_q;
-  logic [DATA_W-1:0] rdata_d;
-  logic [DATA_W-1:0] read_value;
+  logic [DataW-1:0] rdata_q;
+  logic [DataW-1:0] rdata_d;
+  logic [DataW-1:0] read_value;
 
   logic pending_q;
   logic pending_d;
   logic [PROFILE_W-1:0] pending_profile_q;
   prf_reg_e pending_target_q;
-  logic [DATA_W-1:0] pending_image_q;
-  logic [DATA_W-1:0] merged_image;
+  logic [DataW-1:0] pending_image_q;
+  logic [DataW-1:0] merged_image;
 
   profile_t [NUM_PROFILES-1:0] profiles_q;
   profile_t [NUM_PROFILES-1:0] profiles_d;
@@ -253,12 +253,12 @@ module ila_reg_block
   logic mode_bad;
   logic word_unplaced;
   logic [NUM_BANKS-1:0] old_region;
-  logic [NUM_ENC_SELS-1:0] placed;
+  logic [NumEncodedSels-1:0] placed;
 
-  logic [NUM_ERRORS-1:0] error_q;
-  logic [NUM_ERRORS-1:0] error_d;
-  logic [NUM_COUNTERS-1:0][DATA_W-1:0] counters_q;
-  logic [NUM_COUNTERS-1:0][DATA_W-1:0] counters_d;
+  logic [NumErrors-1:0] error_q;
+  logic [NumErrors-1:0] error_d;
+  logic [NumCounters-1:0][DataW-1:0] counters_q;
+  logic [NumCounters-1:0][DataW-1:0] counters_d;
 
   // handshakes
   assign axil_awready_o = rst_ni && axil_awvalid_i && axil_wvalid_i && !bvalid_q && !pending_q;
@@ -271,7 +271,7 @@ module ila_reg_block
   assign read_decode = decode(axil_araddr_i[AXIL_ADDR_W-1:2]);
 
   always_comb begin
-    for (int lane = 0; lane < STRB_W; lane++) begin
+    for (int lane = 0; lane < StrobeW; lane++) begin
       strobe_mask[lane*8+:8] = {8{axil_wstrb_i[lane]}};
     end
   end
@@ -293,7 +293,7 @@ module ila_reg_block
     end
   end
 
-  // the write takes effect once older commit changes reached the resolver
+  // a profile write takes effect once older commit changes have reached the resolver
   assign effect = pending_q && !commit_inflight_i;
   assign old_profile = profiles_q[pending_profile_q];
   assign new_profile = profile_update(old_profile, pending_target_q, pending_image_q);
@@ -319,7 +319,7 @@ module ila_reg_block
 
     placed = '0;
     for (int word = 0; word < KEY_WORDS; word++) begin
-      for (int sel = 0; sel < NUM_ENC_SELS; sel++) begin
+      for (int sel = 0; sel < NumEncodedSels; sel++) begin
         if (new_profile.key_sel[word] == SEL_ENC_BASE + SEL_W'(sel)) begin
           placed[sel] = 1'b1;
         end
@@ -379,7 +379,7 @@ module ila_reg_block
         ACCESS_ERROR: begin
           bvalid_d = 1'b1;
           bresp_d  = AXI_RESP_OKAY;
-          error_d  = error_q & ~(axil_wdata_i[NUM_ERRORS-1:0] & strobe_mask[NUM_ERRORS-1:0]);
+          error_d  = error_q & ~(axil_wdata_i[NumErrors-1:0] & strobe_mask[NumErrors-1:0]);
         end
         default: begin
           bvalid_d = 1'b1;
@@ -396,11 +396,11 @@ module ila_reg_block
 
     // a new error wins over a clear in the same cycle
     if (effect && refused) begin
-      error_d[ERROR_PROFILE] = 1'b1;
+      error_d[ErrorProfile] = 1'b1;
     end
     if ((write_take && (write_decode.access inside {ACCESS_UNMAPPED, ACCESS_READ_ONLY})) ||
         (read_take && (read_decode.access == ACCESS_UNMAPPED))) begin
-      error_d[ERROR_ADDRESS] = 1'b1;
+      error_d[ErrorAddress] = 1'b1;
     end
   end
 
@@ -410,16 +410,16 @@ module ila_reg_block
       axil_araddr_i[AXIL_ADDR_W-1:2], 2'b00
     })
       REG_ID: read_value = ID_VALUE;
-      REG_CONFIG: read_value = CONFIG_VALUE;
+      REG_CONFIG: read_value = ConfigValue;
       REG_STATUS: begin
         read_value = '0;
         read_value[NUM_PROFILES-1:0] = cmd_busy_i;
-        read_value[STATUS_PENDING] = pending_q;
-        read_value[STATUS_OCCUPIED+:ENTRY_W+1] = occupied_i;
+        read_value[StatusPending] = pending_q;
+        read_value[StatusOccupied+:ENTRY_W+1] = occupied_i;
       end
-      REG_ERROR: read_value = DATA_W'(error_q);
-      REG_WORST0: read_value = WORST0_VALUE;
-      REG_WORST1: read_value = WORST1_VALUE;
+      REG_ERROR: read_value = DataW'(error_q);
+      REG_WORST0: read_value = Worst0Value;
+      REG_WORST1: read_value = Worst1Value;
       REG_LOOKUPS: read_value = counters_q[COUNT_LOOKUPS];
       REG_HITS: read_value = counters_q[COUNT_HITS];
       REG_CMD_OK: read_value = counters_q[COUNT_CMD_OK];
@@ -451,15 +451,15 @@ module ila_reg_block
   // counters
   always_comb begin
     counters_d = counters_q;
-    counters_d[COUNT_LOOKUPS] = counters_q[COUNT_LOOKUPS] + DATA_W'(lookup_accepted_i);
-    counters_d[COUNT_HITS] = counters_q[COUNT_HITS] + DATA_W'(result_hit_i);
+    counters_d[COUNT_LOOKUPS] = counters_q[COUNT_LOOKUPS] + DataW'(lookup_accepted_i);
+    counters_d[COUNT_HITS] = counters_q[COUNT_HITS] + DataW'(result_hit_i);
     if (cpl_valid_i) begin
       if (cpl_status_i == ST_OK) begin
         counters_d[COUNT_CMD_OK] = counters_q[COUNT_CMD_OK] + 1'b1;
       end else begin
         counters_d[COUNT_CMD_REFUSED] = counters_q[COUNT_CMD_REFUSED] + 1'b1;
       end
-      counters_d[COUNT_MOVES] = counters_q[COUNT_MOVES] + DATA_W'(cpl_moves_i);
+      counters_d[COUNT_MOVES] = counters_q[COUNT_MOVES] + DataW'(cpl_moves_i);
     end
   end
 
