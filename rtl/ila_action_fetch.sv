@@ -20,7 +20,7 @@ module ila_action_fetch
     output result_t                result_o
 );
 
-  // request to read data through the RAM wrapper's input registers
+  // read latency of the RAM wrapper
   localparam int unsigned ReadStages = 2;
 
   typedef struct packed {

@@ -97,14 +97,14 @@ module ila_top
   logic cmd_valid;
   logic cmd_ready;
   cmd_t cmd;
-  logic hdr_valid;
-  logic hdr_ready;
-  rule_hdr_t hdr;
+  logic header_valid;
+  logic header_ready;
+  rule_hdr_t header;
   logic entry_valid;
   logic entry_ready;
   tern_t entry;
   logic entry_last;
-  logic hdr_accept;
+  logic header_accept;
   logic cpl_valid;
   logic cpl_ready;
   cpl_t cpl;
@@ -279,27 +279,27 @@ module ila_top
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
-      .hdr_valid_o  (hdr_valid),
-      .hdr_ready_i  (hdr_ready),
-      .hdr_o        (hdr),
+      .hdr_valid_o  (header_valid),
+      .hdr_ready_i  (header_ready),
+      .hdr_o        (header),
       .entry_valid_o(entry_valid),
       .entry_ready_i(entry_ready),
       .entry_o      (entry),
       .entry_last_o (entry_last),
-      .hdr_accept_i (hdr_accept)
+      .hdr_accept_i (header_accept)
   );
 
   ila_update_engine u_update_engine (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .hdr_valid_i    (hdr_valid),
-      .hdr_ready_o    (hdr_ready),
-      .hdr_i          (hdr),
+      .hdr_valid_i    (header_valid),
+      .hdr_ready_o    (header_ready),
+      .hdr_i          (header),
       .entry_valid_i  (entry_valid),
       .entry_ready_o  (entry_ready),
       .entry_i        (entry),
       .entry_last_i   (entry_last),
-      .hdr_accept_o   (hdr_accept),
+      .hdr_accept_o   (header_accept),
       .write_valid_o  (update_write_valid),
       .write_ready_i  (update_write_ready),
       .write_o        (update_write),
@@ -348,7 +348,7 @@ module ila_top
   );
 
 `ifndef SYNTHESIS
-  // every accepted lookup gives one result after the fixed latency of the interface
+  // result latency
   logic lookup_fire;
   logic expected_valid;
   logic [TAG_W-1:0] expected_tag;
