@@ -35,7 +35,7 @@ module ila_action_fetch
   pending_t pending;
   result_t result_d;
 
-  // cycle 11: action read request, a miss skips the read
+  // action read in cycle 11, skipped on a miss
   ila_sram_sp #(
       .Width(ACTION_W),
       .Depth(NUM_ENTRIES)
@@ -49,7 +49,7 @@ module ila_action_fetch
       .rdata_o(action)
   );
 
-  // cycles 12 and 13: lookup waits for its action
+  // lookup delay in cycles 12 and 13
   assign lookup = '{tag: lookup_tag_i, hit: lookup_hit_i, entry: lookup_entry_i};
 
   ila_delay #(
@@ -75,7 +75,7 @@ module ila_action_fetch
     end
   end
 
-  // cycle 13: result register
+  // result register in cycle 13
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_o <= 1'b0;

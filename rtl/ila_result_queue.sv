@@ -27,7 +27,7 @@ module ila_result_queue
   logic [CountW-1:0] queue_count;
   logic bypass;
 
-  // an arriving result goes straight to the port when nothing waits ahead of it
+  // queue bypass
   assign bypass = push_valid_i && queue_empty;
   assign result_tvalid_o = !queue_empty || push_valid_i;
   assign result_tdata_o = queue_empty ? RESULT_W'(push_i) : queue_head;

@@ -225,7 +225,7 @@ module ila_update_engine
       .rdata_o(rule_rdata)
   );
 
-  // neighbours of each present rule, so that a chain is walked without searching the map
+  // rule neighbour links
   ila_update_engine_links u_links (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -272,7 +272,7 @@ module ila_update_engine
       .bank_any_o    (bank_has_rule_o)
   );
 
-  // free counts, from the entries that each planned change fills and frees
+  // free entry counts
   ila_update_engine_space u_space (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

@@ -37,8 +37,7 @@ module ila_update_engine_links
   logic [RULE_W-1:0] prev_addr;
   link_t prev_wdata;
 
-  // an insert writes the new rule, then its neighbours, and a delete reads the rule's links and
-  // joins its neighbours once the read data is back
+  // insert and delete sequences
   always_comb begin
     next_req = read_i;
     next_we = 1'b0;

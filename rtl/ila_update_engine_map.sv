@@ -41,7 +41,7 @@ module ila_update_engine_map
   logic [MAP_WORDS-1:0] all_q;
   logic [MAP_WORDS-1:0] all_d;
 
-  // word mask of a range, from the edge masks of its end words
+  // range word masks
   function automatic logic [WORD_BITS-1:0] range_word(
       input logic [WORD_SEL_W-1:0] word, input entry_range_t range,
       input logic [WORD_BITS-1:0] lo_edge, input logic [WORD_BITS-1:0] hi_edge);
@@ -128,7 +128,7 @@ module ila_update_engine_map
   assign from_word = from_q[ENTRY_W-1:BIT_SEL_W];
   assign from_bit  = from_q[BIT_SEL_W-1:0];
 
-  // one word multiplexer, shared by the first and second look
+  // shared word multiplexer
   assign word_sel  = (state_q == SEARCH_FIRST) ? from_word : second_word_q;
   assign word_bits = bits_q[word_sel] ^ {WORD_BITS{!value_q}};
 

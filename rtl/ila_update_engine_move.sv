@@ -105,7 +105,7 @@ module ila_update_engine_move
         state_d = down_i ? MOVE_READ : MOVE_IDLE;
       end
 
-      // the block and its neighbour toward the gap, which moves next
+      // block and inner neighbour
       MOVE_READ: begin
         rule_req_o = 1'b1;
         link_req_o = 1'b1;
@@ -205,7 +205,7 @@ module ila_update_engine_move
       state_q <= state_d;
 
       unique case (state_q)
-        // the farthest block of each chain and its final place come from the plan
+        // farthest block from the plan
         MOVE_IDLE: begin
           if (start_i) begin
             moves_q <= '0;

@@ -72,7 +72,7 @@ module ila_update_engine_order
   assign delete_done = commit_valid_o && commit_ready_i;
   assign pop = refuse_done || delete_done || insert_commit_i;
 
-  // completions, each pushed as its command leaves the head
+  // completions
   always_comb begin
     cpl_data = head.cpl;
     if (head.kind == ORDER_INSERT) begin

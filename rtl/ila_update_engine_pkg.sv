@@ -2,7 +2,7 @@ package ila_update_engine_pkg;
 
   import ila_pkg::*;
 
-  // positions and counts that reach one past the table end
+  // positions up to the table end
   localparam int unsigned SPAN_W = ENTRY_W + 1;
 
   // signed chain positions, which can run past either end of the table while a split is costed
@@ -28,13 +28,13 @@ package ila_update_engine_pkg;
     tern_t               pattern;
   } mirror_t;
 
-  // neighbour of a present rule in its region
+  // rule neighbour link
   typedef struct packed {
     logic              found;
     logic [RULE_W-1:0] rule;
   } link_t;
 
-  // what a command leaves in the order queue
+  // order queue entries
   typedef enum logic [1:0] {
     ORDER_INSERT,
     ORDER_DELETE,
@@ -47,7 +47,7 @@ package ila_update_engine_pkg;
     cpl_t         cpl;
   } order_t;
 
-  // an insert as planned, handed from the plan stage to the write stage
+  // insert plan
   typedef struct packed {
     logic [RULE_W-1:0]   rule;
     logic [ACTION_W-1:0] action;

@@ -210,11 +210,11 @@ module ila_update_engine_plan
     endcase
   end
 
-  // a block and its link to the following block are read together
+  // block and link reads
   assign read_o = step;
   assign read_rule_o = step_rule;
 
-  // displacement of the block under each split, and its writes min(d, m)
+  // block shift and writes per split
   always_comb begin
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       if (walk_up_q) begin
@@ -366,7 +366,7 @@ module ila_update_engine_plan
       block_valid_q <= data_valid_q;
       moved_q <= '0;
 
-      // the lower walk stops once the downward split can no longer be cheaper
+      // early stop of the lower walk
       early_q <= !walk_up_q && !active_q[0] && (cost_q[1] >= upward_cost);
 
       if (step) begin
@@ -389,7 +389,7 @@ module ila_update_engine_plan
         ran_out_q <= (|active_q) && no_more_q;
       end
 
-      // tracker starts, tracker 1 idle on the upper chain
+      // tracker starts
       if (state_q == PLAN_SETUP) begin
         active_q <= 2'b01;
         reach_q[0] <= reach_of(gap_lo_q + count_q);

@@ -239,7 +239,7 @@ module ila_update_engine_plan_stage
         state_d = PS_IDLE;
       end
 
-      // both splits are costed before the insert is handed on
+      // split costing
       PS_PLAN: begin
         rule_req_o  = plan_read;
         rule_addr_o = plan_read_rule;
@@ -265,7 +265,7 @@ module ila_update_engine_plan_stage
         state_d = PS_IDLE;
       end
 
-      // a delete clears its rule and joins its neighbours' links at once
+      // delete bookkeeping
       PS_DEL_READ: begin
         hdr_ready_o = 1'b1;
         rule_req_o = 1'b1;
@@ -329,7 +329,7 @@ module ila_update_engine_plan_stage
         insert_open_q <= 1'b0;
       end
 
-      // the neighbours' blocks are read while the searches go on, data two cycles later
+      // neighbour block reads
       next_read_q <= {next_read_q[0], 1'b0};
       prev_read_q <= {prev_read_q[0], 1'b0};
       if (next_read_q[1]) begin
@@ -430,7 +430,7 @@ module ila_update_engine_plan_stage
       .prev_link_i    (prev_link_i)
   );
 
-  // handoff, held while the insert's bookkeeping is open
+  // plan handoff
   assign plan_valid_o = insert_open_q;
   assign plan_o.rule = header_q.rule;
   assign plan_o.action = header_q.action;

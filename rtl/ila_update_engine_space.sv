@@ -21,7 +21,7 @@ module ila_update_engine_space
   localparam int unsigned PairW = BankCountW + 1;
   localparam int unsigned Pairs = NUM_BANKS / 2;
 
-  // cycles from an update or a region change to a trusted region count
+  // region count settle time
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
@@ -59,7 +59,7 @@ module ila_update_engine_space
     return (bank >= first) && (bank <= last);
   endfunction
 
-  // bank shares of an update, applied in the next cycle
+  // bank shares of an update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_part_q <= '0;

@@ -97,7 +97,7 @@ module ila_update_engine_write_stage
   logic write_take;
   logic commit_take;
 
-  // an insert starts once its plan is handed on and every earlier command has committed
+  // insert start at the queue head
   assign start = (state_q == WS_IDLE) && plan_valid_i && head_insert_i;
   assign entry_take = entry_valid_i && entry_ready_o;
   assign write_take = write_valid_o && write_ready_i;
@@ -129,7 +129,7 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the upper chain, then the lower chain, each farthest block first
+      // chain moves, upper chain first
       WS_MOVE: begin
         rule_req_o = move_rule_req;
         rule_we_o = move_rule_we;
@@ -148,7 +148,7 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the links take this cycle and the next
+      // links, two cycles
       WS_LINK: begin
         link_insert_o = 1'b1;
         state_d = WS_BOOK;
@@ -326,7 +326,7 @@ module ila_update_engine_write_stage
               rst_ni)
   `ILA_ASSERT(a_start_has_plan, start |-> plan_valid_i, clk_i, rst_ni)
 
-  // the expander sends exactly the counted entries
+  // entry count
   `ILA_ASSERT(a_entry_last, entry_take |-> entry_last_i == (new_left_q == SPAN_W'(1)), clk_i,
               rst_ni)
 
