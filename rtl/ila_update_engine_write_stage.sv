@@ -97,7 +97,7 @@ module ila_update_engine_write_stage
   logic write_take;
   logic commit_take;
 
-  // an insert starts once its plan is handed on and every earlier command has committed
+  // insert start at the queue head
   assign start = (state_q == WS_IDLE) && plan_valid_i && head_insert_i;
   assign entry_take = entry_valid_i && entry_ready_o;
   assign write_take = write_valid_o && write_ready_i;
@@ -129,7 +129,7 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the upper chain, then the lower chain, each farthest block first
+      // chain moves, upper chain first
       WS_MOVE: begin
         rule_req_o = move_rule_req;
         rule_we_o = move_rule_we;
@@ -148,7 +148,7 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the links take this cycle and the next
+      // links, two cycles
       WS_LINK: begin
         link_insert_o = 1'b1;
         state_d = WS_BOOK;
@@ -174,8 +174,8 @@ module ila_update_engine_write_stage
         end
       end
 
-      // the mirror copy goes first, from a register, so the write handshake never drives the
-      // wide mirror port; the entry is free until its commit, so the early copy is harmless
+      // the mirror copy is written first from a register to keep the write handshake off the wide
+      // mirror port, which is harmless because the entry stays free until its commit
       WS_MIRROR: begin
         mirror_req = 1'b1;
         mirror_we = 1'b1;
@@ -317,6 +317,7 @@ module ila_update_engine_write_stage
       .fill_o          (move_fill)
   );
 
+  // checks
   `ILA_ASSERT_KNOWN(a_entry_valid_known, entry_valid_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_entry_known, !entry_take || !$isunknown({entry_i, entry_last_i}), clk_i,
                     rst_ni)
@@ -325,11 +326,11 @@ module ila_update_engine_write_stage
               rst_ni)
   `ILA_ASSERT(a_start_has_plan, start |-> plan_valid_i, clk_i, rst_ni)
 
-  // the expander sends exactly the counted entries
+  // entry count
   `ILA_ASSERT(a_entry_last, entry_take |-> entry_last_i == (new_left_q == SPAN_W'(1)), clk_i,
               rst_ni)
 
-  // once offered, the commit change stays offered, because nothing else fills the completions
+  // nothing else fills the completion queue, so an offered commit change stays offered
   `ILA_ASSERT(a_commit_held,
               state_q == WS_COMMIT && commit_valid_o && !commit_ready_i |=> commit_valid_o, clk_i,
               rst_ni)
