@@ -42,9 +42,14 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# A recipe line that names $(MAKE) runs even under make -n, so a dry run is caught here and
+# leaves no mark rather than a pass for a test that never ran.
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 $(RESULTS)/%:
 	@mkdir -p $(RESULTS)
-	@if $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
+	@if [ -n "$(DRY_RUN)" ]; then echo "dry run, test-$* not run"; \
+	elif $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
 	  echo pass > $@; echo "PASS $*"; \
 	else echo fail > $@; echo "FAIL $* (log: $(RESULTS)/$*.log)"; tail -n 15 $(RESULTS)/$*.log; fi
 
