@@ -487,6 +487,12 @@ Each line gives the issue and its reason.
   and `-cgfe1`) were run on the expander before a renaming of its checks and
   signals, and the renamed modules were compared with the earlier ones for a
   bounded number of cycles only.
+- A second renaming of names and comments, in the update engine, command
+  interface, register block, action fetch, result queue and top, was proven
+  equal to the earlier RTL by Yosys equivalence (`equiv_induct`) module by
+  module, except for the full-size rule map, whose proof did not finish in
+  30 minutes. The map is proven equal at the formal table size only, and its
+  text is token-for-token the earlier one after the renames.
 - Only the TCAM simulation model gives a bank that is not searched a held or
   random hit vector (`+tcam_idle=hold` and `random`). The TCAM model of the
   ordering proof returns zeros when idle, so the proof does not cover the
