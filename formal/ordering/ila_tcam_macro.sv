@@ -18,6 +18,8 @@ module ila_tcam_macro (
   logic [BANK_ENTRIES-1:0] match;
   logic [BANK_ENTRIES-1:0] match_q;
   logic [BANK_ENTRIES-1:0] hit_q;
+  logic [1:0] searched_q;
+  logic [BANK_ENTRIES-1:0] idle_hits;
 
   // array write
   always_ff @(posedge clk_i) begin
@@ -39,9 +41,21 @@ module ila_tcam_macro (
   // two search stages
   always_ff @(posedge clk_i) begin
     match_q <= match;
-    hit_q   <= match_q;
+    hit_q <= match_q;
+    searched_q <= {searched_q[0], search_valid_i};
   end
 
-  assign hit_o = hit_q;
+  // a bank that was not searched two cycles earlier may hold its last vector or show any value
+`ifdef FORMAL
+  // left undriven, so the proof picks a new value in every cycle
+  (* anyseq *) logic [BANK_ENTRIES-1:0] idle_free;
+  assign idle_hits = idle_free;
+`else
+  always_ff @(posedge clk_i) begin
+    idle_hits <= $urandom_range(1) ? hit_o : BANK_ENTRIES'($urandom);
+  end
+`endif
+
+  assign hit_o = searched_q[1] ? hit_q : idle_hits;
 
 endmodule

@@ -53,6 +53,15 @@ module ordering_formal
     return set;
   endfunction
 
+  function automatic logic [NUM_BANKS-1:0] profile_region(profile_t profile);
+    logic [NUM_BANKS-1:0] region;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      region[bank] = profile.enable && (bank >= int'(profile.first_bank))
+          && (bank <= int'(profile.last_bank));
+    end
+    return region;
+  endfunction
+
   function automatic logic [ENTRY_W-1:0] lowest_entry(entry_set_t set);
     logic [ENTRY_W-1:0] index;
     index = '0;
@@ -220,7 +229,7 @@ module ordering_formal
   logic fetched_valid;
   result_t fetched_result;
 
-  // profile 0 spans both banks and takes key words from field words 0 to 3, the rest are disabled
+  // profile 0 spans both banks, profile 1 has bank 1 alone, and profiles 2 and 3 are disabled
   always_comb begin
     profiles = '0;
     for (int profile = 0; profile < NUM_PROFILES; profile++) begin
@@ -232,6 +241,9 @@ module ordering_formal
     profiles[0].enable = 1'b1;
     profiles[0].first_bank = '0;
     profiles[0].last_bank = BANK_SEL_W'(NUM_BANKS - 1);
+    profiles[1].enable = 1'b1;
+    profiles[1].first_bank = BANK_SEL_W'(NUM_BANKS - 1);
+    profiles[1].last_bank = BANK_SEL_W'(NUM_BANKS - 1);
   end
 
   ila_search_arbiter u_search_arbiter (
@@ -362,7 +374,7 @@ module ordering_formal
   entry_set_t [Slots-1:0] seen_live_q;
   entry_set_t [Slots-1:0] seen_rule_q;
   logic [Slots-1:0] rule_due_q;
-  logic [Slots-1:0] enabled_q;
+  logic [Slots-1:0][NUM_BANKS-1:0] region_q;
   logic [Slots-1:0][AgeW-1:0] age_q;
   logic [SlotW-1:0] tail;
   logic [SlotW-1:0] head;
@@ -391,7 +403,7 @@ module ordering_formal
         seen_live_q[slot] <= live_q;
         seen_rule_q[slot] <= live_q & rule_q;
         rule_due_q[slot] <= (lookup_profile == '0) && rule_matches && ((live_q & rule_q) != '0);
-        enabled_q[slot] <= (lookup_profile == '0);
+        region_q[slot] <= profile_region(profiles[lookup_profile]);
         age_q[slot] <= AgeW'(1);
       end else if (age_q[slot] != '1) begin
         age_q[slot] <= age_q[slot] + 1'b1;
@@ -425,6 +437,7 @@ module ordering_formal
   logic rule_entry_action;
   logic rule_seen;
   logic disabled_miss;
+  logic hit_in_region;
   logic spacing_kept;
   logic write_on_time;
 
@@ -443,7 +456,8 @@ module ordering_formal
   assign rule_entry_action = !result.hit || !seen_rule_q[head][result_entry]
       || (result.action == 64'(rule_action_q));
   assign rule_seen = !rule_due_q[head] || (result.hit && (result_entry <= first_rule_entry));
-  assign disabled_miss = enabled_q[head] || !result.hit;
+  assign disabled_miss = (region_q[head] != '0) || !result.hit;
+  assign hit_in_region = !result.hit || region_q[head][result_entry[ENTRY_W-1:BANK_ADDR_W]];
   assign spacing_kept = !write_take || (since_write_q == SinceW'(WRITE_SPACING));
   assign write_on_time = !write_valid || (since_write_q != SinceW'(WRITE_SPACING)) || write_ready;
 
@@ -461,6 +475,7 @@ module ordering_formal
       assert (rule_entry_action);
       assert (rule_seen);
       assert (disabled_miss);
+      assert (hit_in_region);
     end
     if (rst_n && CheckSpacing) begin
       assert (spacing_kept);
@@ -473,12 +488,14 @@ module ordering_formal
   logic rule_hidden;
   logic limit_reached;
   logic write_under_commit;
+  logic partial_region_hit;
 
   assign rule_hit_bank1 = transfer && result.hit && seen_rule_q[head][result_entry]
       && result_entry[ENTRY_W-1];
   assign rule_hidden = transfer && rule_due_q[head] && !seen_rule_q[head][result_entry];
   assign limit_reached = !lookup_ready && (outstanding == CountW'(MaxOutstanding)) && lookup_valid;
   assign write_under_commit = write_take && lookup_valid && commit_inflight;
+  assign partial_region_hit = transfer && result.hit && !region_q[head][0];
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
@@ -487,6 +504,7 @@ module ordering_formal
       cover (rule_hidden);
       cover (limit_reached);
       cover (write_under_commit);
+      cover (partial_region_hit);
     end
   end
 `endif
@@ -501,11 +519,13 @@ module ordering_formal
   `ILA_ASSERT(RuleEntryAction_A, transfer |-> rule_entry_action, clk_i, rst_n)
   `ILA_ASSERT(RuleSeen_A, transfer |-> rule_seen, clk_i, rst_n)
   `ILA_ASSERT(DisabledMiss_A, transfer |-> disabled_miss, clk_i, rst_n)
+  `ILA_ASSERT(HitInRegion_A, transfer |-> hit_in_region, clk_i, rst_n)
   `ILA_ASSERT(WriteSpacing_A, write_take |=> !write_take [* (WRITE_SPACING - 1)], clk_i, rst_n)
   `ILA_ASSERT(WriteOnTime_A, write_on_time, clk_i, rst_n)
   `ILA_COVER(RuleHitBank1_C, rule_hit_bank1, clk_i, rst_n)
   `ILA_COVER(RuleHidden_C, rule_hidden, clk_i, rst_n)
   `ILA_COVER(LimitReached_C, limit_reached, clk_i, rst_n)
   `ILA_COVER(WriteUnderCommit_C, write_under_commit, clk_i, rst_n)
+  `ILA_COVER(PartialRegionHit_C, partial_region_hit, clk_i, rst_n)
 
 endmodule

@@ -60,6 +60,7 @@ module tb_ordering;
   int rule_hits;
   int rule_due;
   int rule_bank1_hits;
+  int partial_region_hits;
   int limit_cycles;
   int writes;
   int commits;
@@ -121,7 +122,7 @@ module tb_ordering;
     phase = cycle % StallPeriod;
     lookup_start = chance(LookupPercent);
     lookup_key = small_key();
-    lookup_profile = chance(90) ? '0 : PROFILE_W'($urandom_range(NUM_PROFILES - 1));
+    lookup_profile = chance(80) ? '0 : PROFILE_W'($urandom_range(NUM_PROFILES - 1));
     result_ready = (phase >= StallLength) && chance(ReadyPercent);
     write_start = chance(WritePercent);
     write_rule = chance(RuleWritePercent);
@@ -147,10 +148,12 @@ module tb_ordering;
     end
     $display("results %0d, rule hits %0d (bank 1: %0d), rule due %0d, limit cycles %0d", results,
              rule_hits, rule_bank1_hits, rule_due, limit_cycles);
-    $display("writes %0d, commits %0d, moves %0d", writes, commits, moves);
+    $display("writes %0d, commits %0d, moves %0d, bank 1 alone hits %0d", writes, commits, moves,
+             partial_region_hits);
     if (results < Cycles / 2) $fatal(1, "only %0d results", results);
     if (rule_hits == 0 || rule_bank1_hits == 0 || rule_due == 0)
       $fatal(1, "tracked rule never hit");
+    if (partial_region_hits == 0) $fatal(1, "no hit in a region of bank 1 alone");
     if (limit_cycles == 0) $fatal(1, "outstanding limit never reached");
     if (writes == 0 || commits == 0 || moves == 0) $fatal(1, "no table updates");
     $display("ordering: passed after %0d cycles", Cycles);
@@ -162,6 +165,7 @@ module tb_ordering;
       if (u_harness.transfer) begin
         results++;
         if (u_harness.rule_due_q[u_harness.head]) rule_due++;
+        if (u_harness.partial_region_hit) partial_region_hits++;
         if (u_harness.result.hit && u_harness.seen_rule_q[u_harness.head][u_harness.result_entry])
         begin
           rule_hits++;
