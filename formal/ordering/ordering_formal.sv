@@ -229,7 +229,7 @@ module ordering_formal
   logic fetched_valid;
   result_t fetched_result;
 
-  // profile 0 spans both banks, profile 1 has bank 1 alone, and profiles 2 and 3 are disabled
+  // profile 0 spans both banks, profiles 1 and 2 have one bank each, and profile 3 is disabled
   always_comb begin
     profiles = '0;
     for (int profile = 0; profile < NUM_PROFILES; profile++) begin
@@ -244,6 +244,9 @@ module ordering_formal
     profiles[1].enable = 1'b1;
     profiles[1].first_bank = BANK_SEL_W'(NUM_BANKS - 1);
     profiles[1].last_bank = BANK_SEL_W'(NUM_BANKS - 1);
+    profiles[2].enable = 1'b1;
+    profiles[2].first_bank = '0;
+    profiles[2].last_bank = '0;
   end
 
   ila_search_arbiter u_search_arbiter (
@@ -495,7 +498,7 @@ module ordering_formal
   assign rule_hidden = transfer && rule_due_q[head] && !seen_rule_q[head][result_entry];
   assign limit_reached = !lookup_ready && (outstanding == CountW'(MaxOutstanding)) && lookup_valid;
   assign write_under_commit = write_take && lookup_valid && commit_inflight;
-  assign partial_region_hit = transfer && result.hit && !region_q[head][0];
+  assign partial_region_hit = transfer && result.hit && (region_q[head] != '1);
 
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
