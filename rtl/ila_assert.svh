@@ -25,11 +25,28 @@
 // handshake payload held until the transfer
 `define ILA_ASSERT_STABLE(name, valid, ready, data, clk, rst_n) \
   `ILA_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(data), clk, rst_n)
+
+// check of combinational logic, deferred so that it sees settled values
+`define ILA_ASSERT_COMB(name, prop) \
+  always_comb begin \
+    name: assert final (prop) else $error("%m: %s", `"name`"); \
+  end
 `else
 `define ILA_ASSERT(name, prop, clk, rst_n)
 `define ILA_ASSERT_KNOWN(name, sig, clk, rst_n)
 `define ILA_COVER(name, prop, clk, rst_n)
 `define ILA_ASSERT_STABLE(name, valid, ready, data, clk, rst_n)
+
+// The formal build defines SYNTHESIS as well. Combinational checks stay in it because yosys
+// takes an immediate assertion, where it cannot take the concurrent forms above.
+`ifdef FORMAL
+`define ILA_ASSERT_COMB(name, prop) \
+  always_comb begin \
+    name: assert final (prop); \
+  end
+`else
+`define ILA_ASSERT_COMB(name, prop)
+`endif
 `endif
 
 `endif

@@ -90,4 +90,66 @@ module ila_range_encoder
     end
   end
 
+  // checks
+  localparam int unsigned Code2W = Pairs * Fence2W;
+  localparam int unsigned Code4W = Nibbles * Fence4W;
+
+  logic chunk1_mode;
+  logic chunk2_mode;
+  logic chunk4_mode;
+  logic gray_mode;
+  logic mirror_mode;
+
+  assign chunk1_mode = mode_i inside {MODE_PREFIX, MODE_SRGE, MODE_CGFE1};
+  assign chunk2_mode = mode_i inside {MODE_DIRPE2, MODE_CGFE2};
+  assign chunk4_mode = mode_i inside {MODE_DIRPE4, MODE_CGFE4};
+  assign gray_mode   = mode_i inside {MODE_SRGE, MODE_CGFE1};
+  assign mirror_mode = mode_i inside {MODE_CGFE2, MODE_CGFE4};
+
+  `ILA_ASSERT_COMB(a_reserved_zero, (mode_i != MODE_RSVD) || (code_o == '0))
+  `ILA_ASSERT_COMB(a_chunk1_width, !chunk1_mode || ((code_o >> RangeW) == '0))
+  `ILA_ASSERT_COMB(a_chunk2_width, !chunk2_mode || ((code_o >> Code2W) == '0))
+  `ILA_ASSERT_COMB(a_chunk4_width, !chunk4_mode || ((code_o >> Code4W) == '0))
+  `ILA_ASSERT_COMB(a_prefix_binary, (mode_i != MODE_PREFIX) || (code_o[RangeW-1:0] == value_i))
+
+  // a gray code reads back as the parity of its bits from the top down
+  for (genvar bit_index = 0; bit_index < RangeW; bit_index++) begin : g_gray_checks
+    localparam int unsigned Top = RangeW - 1;
+
+    `ILA_ASSERT_COMB(a_gray_bit, !gray_mode || (value_i[bit_index] == ^code_o[Top:bit_index]))
+  end
+
+  // each field is a fence of as many ones as its chunk, mirrored below an odd chunk in CGFE
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_fence2_checks
+    localparam bit HasAbove = (pair < Pairs - 1);
+    localparam int unsigned Above = HasAbove ? 2 * pair + 2 : 2 * pair;
+
+    logic [Fence2W-1:0] field;
+    logic [1:0] digit;
+    logic [1:0] written;
+
+    assign field   = code_o[Fence2W*pair+:Fence2W];
+    assign digit   = value_i[2*pair+:2];
+    assign written = digit ^ {2{mirror_mode && HasAbove && value_i[Above]}};
+
+    `ILA_ASSERT_COMB(a_fence2_shape, !chunk2_mode || (((field >> 1) & ~field) == '0))
+    `ILA_ASSERT_COMB(a_fence2_count, !chunk2_mode || ($countones(field) == int'(written)))
+  end
+
+  for (genvar nibble = 0; nibble < Nibbles; nibble++) begin : g_fence4_checks
+    localparam bit HasAbove = (nibble < Nibbles - 1);
+    localparam int unsigned Above = HasAbove ? 4 * nibble + 4 : 4 * nibble;
+
+    logic [Fence4W-1:0] field;
+    logic [3:0] digit;
+    logic [3:0] written;
+
+    assign field   = code_o[Fence4W*nibble+:Fence4W];
+    assign digit   = value_i[4*nibble+:4];
+    assign written = digit ^ {4{mirror_mode && HasAbove && value_i[Above]}};
+
+    `ILA_ASSERT_COMB(a_fence4_shape, !chunk4_mode || (((field >> 1) & ~field) == '0))
+    `ILA_ASSERT_COMB(a_fence4_count, !chunk4_mode || ($countones(field) == int'(written)))
+  end
+
 endmodule
