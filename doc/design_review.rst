@@ -190,4 +190,6 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
      - ``make test-match_resolver`` (random enables, unsearched banks giving
        zeros, ones, random or held vectors), ``make
        test-top_region_isolation`` (``+tcam_idle=hold``), ``make
-       test-top_region_isolation_random`` (``+tcam_idle=random``)
+       test-top_region_isolation_random`` (``+tcam_idle=random``), ``make
+       formal-ci`` (``HitInRegion_A`` and ``DisabledMiss_A`` of the atomicity
+       task, with unsearched banks giving any value in every cycle)

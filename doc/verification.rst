@@ -29,7 +29,8 @@ Tests
        bounds against SRGE and DIRPE, placement, statuses and the case
        generators
    * - ``test-range_encoder``
-     - Every mode on corner and random values against a reference encoder
+     - Every mode on corner and random values against a reference encoder,
+       with the encoder's own checks of each mode's code
    * - ``test-key_builder``
      - Key word selects, range sources, bank enables and disabled profiles
        with profile changes every cycle
@@ -330,9 +331,10 @@ Block requirements
      - Every one of the 64 select values on random settings, one encoded
        word in two key words, disabled profiles
    * - Pipelined range key encoder
-     - ``range_encoder``
+     - ``range_encoder``, ``formal-encoder``, ``formal-ci``
      - Every mode on every 8-bit value and on corner and random 16-bit
-       values, against a reference encoder
+       values, against a reference encoder. The encoder's checks of each
+       mode's code proven for every value and mode at 16, 8 and 4 bits.
    * - Rule expander: all four encodings, one entry per cycle, cross
        product, budget checked before the table is touched
      - ``rule_expander``, ``rule_expander_w8``, ``rule_expander_w4``,
@@ -357,10 +359,12 @@ Block requirements
        cycles after the previous one.
    * - Pipelined priority tree across 8,192 hits
      - ``match_resolver``, ``priority``, ``region_isolation``,
-       ``region_isolation_random``
+       ``region_isolation_random``, ``formal-ci``
      - Every entry alone and with a lower entry of its group, priority
        across banks, commit changes in a lookup's slot. At the top, the
-       banks of other profiles masked whatever hits they give.
+       banks of other profiles masked whatever hits they give. On the small
+       table, proven to the atomicity bound with unsearched banks giving any
+       value in every cycle.
    * - Action fetch and in-order result queue
      - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``
      - In-order results under stalls, latency after a stall
@@ -688,7 +692,7 @@ with ``ILA_COVER`` are required to be hit as well.
 Formal proofs
 -------------
 
-SymbiYosys proves two groups of properties at small sizes. The expansion proof
+SymbiYosys proves three groups of properties at small sizes. The expansion proof
 shows, for one insert of range field 0 with any range and value at 8-bit
 fields, that the encoded value matches one of the rule's emitted entries
 exactly when it lies in the range, that the header has status OK, and that
@@ -696,9 +700,13 @@ the last entry leaves within the longest expansion of the mode. The ordering
 proof runs the lookup path on the 16-entry table (``ILA_SMALL_TABLE``) and
 shows that results leave in acceptance order and on time, that no more than
 15 lookups are outstanding, that a result reflects the table as it stood when
-its lookup was accepted, and that write slots are spaced and taken on time.
-The harnesses, their environments and the reasons for every bound are
-described in the *Formal proofs* and *Ordering and atomicity proof* READMEs.
+its lookup was accepted, that a hit lies in the lookup's region, and that
+write slots are spaced and taken on time. Its TCAM stand-in gives a free value
+from a bank that is not searched, so the region property depends on the match
+resolver's masking. The encoder proof shows the range encoder's own checks of
+each mode's code for every value and mode at 16, 8 and 4 bits. The harnesses,
+their environments and the reasons for every bound are described in the
+*Formal proofs* and *Ordering and atomicity proof* READMEs.
 
 .. list-table::
    :header-rows: 1
@@ -728,7 +736,7 @@ described in the *Formal proofs* and *Ordering and atomicity proof* READMEs.
      - 32
      - no counterexample
      - ``make formal-ci``
-   * - Commit atomicity
+   * - Commit atomicity and region isolation
      - ``abc bmc3``
      - 25
      - no counterexample
@@ -738,10 +746,15 @@ described in the *Formal proofs* and *Ordering and atomicity proof* READMEs.
      - unbounded
      - proven
      - ``make formal-ci``
-   * - Reachability of four cover points
+   * - Reachability of five cover points
      - ``smtbmc bitwuzla``
      - 28
      - all reached
+     - ``make formal-ci``
+   * - Range encoder checks at 16, 8 and 4 bits
+     - ``abc pdr``
+     - unbounded
+     - proven
      - ``make formal-ci``
 
 An expansion is a fixed sequence of cycles decided by its range, and the
@@ -756,15 +769,21 @@ commit change.
 
 CI runs ``make formal-ci``, which holds every task except the three chunk-1
 modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``). Those took 1,320,
-3,084 and 5,994 seconds on the same machine and run in
-``make formal``. CI proves the chunk-1 modes at 4-bit
-fields only. On 2 jobs ``make -j 2 formal-ci`` took 705 seconds of wall-clock
-time on a shared 8-core machine under a load average of 12 to 18.
+3,084 and 5,994 seconds on a shared 8-core machine under a load average of
+12 to 18, were run before the range encoder carried its checks, and run in
+``make formal``. CI proves the chunk-1 modes at 4-bit fields only. On 2 jobs
+``make -j 2 formal-ci`` took 2,670 seconds of wall-clock time on the same
+machine under a load average of 23 to 25, almost all of it in the ``order``
+task.
 
-Every property is also a concurrent assertion of the same expression in its
-harness, and the Verilator tests ``expansion`` and ``ordering`` compile the
-harnesses and run them on random stimulus (``make test-expansion``,
-``make test-ordering``).
+Every harness property is also a concurrent assertion of the same expression,
+and the Verilator tests ``expansion`` and ``ordering`` compile
+the harnesses and run them on random stimulus (``make test-expansion``,
+``make test-ordering``). The range encoder's checks are immediate assertions
+in the encoder itself, so they run in every simulation and proof that holds
+the encoder. ``make faults-range_encoder`` applies ten deliberate test bugs to
+copies of the encoder and requires each to fire its own check in the
+``range_encoder`` test and in the 16-bit encoder proof. It runs outside CI.
 
 Coverage
 --------

@@ -47,12 +47,12 @@ module ila_tcam_macro (
 
   // a bank that was not searched two cycles earlier may hold its last vector or show any value
 `ifdef FORMAL
-  // left undriven, so the proof picks a new value in every cycle
+  // left undriven, so sby gives it a free value in every cycle
   (* anyseq *) logic [BANK_ENTRIES-1:0] idle_free;
   assign idle_hits = idle_free;
 `else
   always_ff @(posedge clk_i) begin
-    idle_hits <= $urandom_range(1) ? hit_o : BANK_ENTRIES'($urandom);
+    idle_hits <= ($urandom_range(1) == 0) ? hit_o : BANK_ENTRIES'($urandom);
   end
 `endif
 

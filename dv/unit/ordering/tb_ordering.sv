@@ -148,8 +148,8 @@ module tb_ordering;
     end
     $display("results %0d, rule hits %0d (bank 1: %0d), rule due %0d, limit cycles %0d", results,
              rule_hits, rule_bank1_hits, rule_due, limit_cycles);
-    $display("writes %0d, commits %0d, moves %0d, one-bank region hits %0d", writes, commits, moves,
-             partial_region_hits);
+    $display("writes %0d, commits %0d, moves %0d, one-bank region hits %0d", writes, commits,
+             moves, partial_region_hits);
     if (results < Cycles / 2) $fatal(1, "only %0d results", results);
     if (rule_hits == 0 || rule_bank1_hits == 0 || rule_due == 0)
       $fatal(1, "tracked rule never hit");
