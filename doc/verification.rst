@@ -768,13 +768,13 @@ delete whose entry is written again, with lookups before, with and after each
 commit change.
 
 CI runs ``make formal-ci``, which holds every task except the three chunk-1
-modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``). Those took 1,320,
-3,084 and 5,994 seconds on a shared 8-core machine under a load average of
-12 to 18, were run before the range encoder carried its checks, and run in
-``make formal``. CI proves the chunk-1 modes at 4-bit fields only. On 2 jobs
-``make -j 2 formal-ci`` took 2,670 seconds of wall-clock time on the same
-machine under a load average of 23 to 25, almost all of it in the ``order``
-task.
+modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``), which run in
+``make formal``. On a shared 8-core machine they took 1,456, 3,084 and 5,994
+seconds, ``srge`` and ``cgfe1`` in an earlier run under a load average of 12
+to 18, made before the range encoder carried its checks. CI proves the
+chunk-1 modes at 4-bit fields only. On 2 jobs ``make -j 2 formal-ci`` took
+2,670 seconds of wall-clock time on the same machine under a load average of
+23 to 25, almost all of it in the ``order`` task.
 
 Every harness property is also a concurrent assertion of the same expression,
 and the Verilator tests ``expansion`` and ``ordering`` compile
