@@ -37,9 +37,11 @@
 `define ILA_COVER(name, prop, clk, rst_n)
 `define ILA_ASSERT_STABLE(name, valid, ready, data, clk, rst_n)
 
-// The formal build defines SYNTHESIS as well. Combinational checks stay in it because yosys
-// takes an immediate assertion, where it cannot take the concurrent forms above.
-`ifdef FORMAL
+// The formal build defines SYNTHESIS as well. Combinational checks stay in the proof that asks
+// for them, because yosys takes an immediate assertion where it cannot take the concurrent forms
+// above. The encoder's own proof covers its checks for every input, so the larger harnesses
+// leave them out rather than carry them as extra obligations.
+`ifdef ILA_FORMAL_COMB_CHECKS
 `define ILA_ASSERT_COMB(name, prop) \
   always_comb begin \
     name: assert final (prop); \

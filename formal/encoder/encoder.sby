@@ -12,9 +12,9 @@ mode prove
 abc pdr
 
 [script]
-w16: read_slang -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=16 --top ila_range_encoder
-w8: read_slang -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=8 --top ila_range_encoder
-w4: read_slang -D SYNTHESIS -D FORMAL -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=4 --top ila_range_encoder
+w16: read_slang -D SYNTHESIS -D FORMAL -D ILA_FORMAL_COMB_CHECKS -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=16 --top ila_range_encoder
+w8: read_slang -D SYNTHESIS -D FORMAL -D ILA_FORMAL_COMB_CHECKS -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=8 --top ila_range_encoder
+w4: read_slang -D SYNTHESIS -D FORMAL -D ILA_FORMAL_COMB_CHECKS -I. ila_pkg.sv ila_range_encoder.sv -G RangeW=4 --top ila_range_encoder
 prep -flatten -top ila_range_encoder
 
 [files]
