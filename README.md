@@ -221,8 +221,9 @@ and time):
 | Encoded value matches an emitted string exactly when it lies in the range, every range and mode at 8-bit fields | no counterexample to the depth of the longest expansion of each mode, which completes the proof | `make formal-expander` |
 | The same at 4-bit fields, every mode | no counterexample to the longest expansion | `make formal-ci` |
 | In-order results and the 15-lookup limit on the 16-entry table | no counterexample to depth 32 | `make formal-ci` |
-| Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ci` |
+| Commit atomicity on the 16-entry table, and a lookup's hit only from its own region while banks that are not searched give any value | no counterexample to depth 25 | `make formal-ci` |
 | Write-slot spacing | proven for every depth | `make formal-ci` |
+| Range encoder output of every mode, every input, at 16, 8 and 4 bits | proven | `make formal-ci` |
 
 `make synth` maps the design to ASAP7 hierarchically. Every module above
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
@@ -493,10 +494,8 @@ Each line gives the issue and its reason.
   module, except for the full-size rule map, whose proof did not finish in
   30 minutes. The map is proven equal at the formal table size only, and its
   text is token-for-token the earlier one after the renames.
-- Only the TCAM simulation model gives a bank that is not searched a held or
-  random hit vector (`+tcam_idle=hold` and `random`). The TCAM model of the
-  ordering proof returns zeros when idle, so the proof does not cover the
-  resolver's region masking.
+- Region isolation is proven only on the ordering harness's small table, with
+  two one-bank regions, to the atomicity depth of 25 cycles.
 - The ordering proof ties the search arbiter's commit hold low, because its
   profiles are fixed, so the hold of commit changes behind a waiting profile
   write is checked in simulation only (`make test-search_arbiter`,
@@ -507,9 +506,9 @@ Each line gives the issue and its reason.
 - The top-level testbench does not check that the beats after an accepted
   command header are exempt from the limit of four commands in progress. A
   design that held them back would only run slower.
-- `ila_range_encoder` has no assertion of its own, because it is
-  combinational and has no clock. `make test-range_encoder` checks it on every
-  8-bit value and on sampled 16-bit values.
+- `make faults-range_encoder`, which applies ten deliberate test bugs to
+  copies of the range encoder and expects each to fire its own check in
+  simulation and in the encoder proof, runs outside CI (about 10 minutes).
 - The ordering and atomicity proofs are bounded (32 and 25 cycles), keep two
   key bits free, use fixed profiles and build the table from at most two
   writes before the last checked lookup. The expansion proof covers range
