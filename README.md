@@ -208,7 +208,7 @@ CI run above:
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, 1 waived (m039) | `make mutants` |
 | CI run time | about half an hour | 1,318 s | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +834.6 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +828.1 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -243,17 +243,20 @@ The synchronized reset is one net of about 50,000 pins, which only placement
 buffers. Before placement its driving gate is given the delay of a five-level
 buffer tree (250 ps) and a 40 ps slew (`syn/sta.tcl`). Without this the single
 small gate driving it shows about 103 ns. The worst path through the reset
-into a data pin then has +834.6 ps, the worst of the top, so the tree can be
-about 800 ps slower than estimated before that path fails.
+into a data pin then has +833.0 ps, so the tree can be about 800 ps slower
+than estimated before that path fails.
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 382,399 | 373,907 | 96 | 8 | +834.6 | `make synth` |
+| `ila_top` | 382,095 | 373,889 | 96 | 8 | +828.1 | `make synth` |
 
-The run took 56 minutes on two threads of a heavily loaded machine. The area
-includes the 96 RAM macros (3,354 um2 each). The worst path of the top runs
-from the synchronized reset through the update engine's write stage into a
-free-count register of its space tracker, with the reset tree estimate above.
+The run on the current RTL took 17 minutes in Yosys on two threads of a
+heavily loaded machine. The area includes the 96 RAM macros (3,354 um2 each).
+The worst path of the top runs from the input `cpl_tready_i`, with its 20%
+budget, through the command interface into the completion counter of the
+register block. The next runs from the synchronized reset through the update
+engine's write stage into a free-count register of its space tracker, with
+the reset tree estimate above.
 The worst path into a TCAM pin has +1,759.5 ps, and the worst from a TCAM hit
 vector to the resolver's hit register +1,649.5 ps.
 
@@ -263,10 +266,10 @@ come from the hierarchical flow, the others from the earlier flat flow. These
 runs were not repeated on the current RTL. The register block and the action
 fetch have not changed since their runs, and the command interface only in
 its formatting. The search arbiter and the result queue have changed with the
-14-cycle pipeline, the match resolver with its region masking, and the search
-arbiter, key builder, match resolver and rule expander with a renaming of
-checks and signals. The full-top run above holds every unit as it is now,
-apart from that renaming.
+14-cycle pipeline, the match resolver with its region masking, the search
+arbiter and register block with the commit hold behind a waiting profile
+write, and every unit with a renaming of checks and signals. The full-top run
+above holds every unit as it is now.
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
