@@ -7,3 +7,15 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macr
 
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
+
+# The flops sit in the narrow channels between the macros, and the default clusters of up to 30
+# sinks over 50 um left level buffers driving leaves on the far side of a macro (192 ps of skew).
+# Clusters of 10 sinks within 20 um keep each leaf inside one channel.
+export CTS_CLUSTER_SIZE = 10
+export CTS_CLUSTER_DIAMETER = 20
+
+# The RAM inputs come straight from flops and the RAM holds for 50 ps, so hold repair leaves them
+# at zero slack on the global-route estimate, and on the routed parasitics they came out up to
+# 20 ps short.
+# Repair is asked for 50 ps of hold slack to cover that difference.
+export HOLD_SLACK_MARGIN = 50
