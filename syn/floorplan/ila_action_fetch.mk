@@ -18,6 +18,5 @@ export CTS_CLUSTER_DIAMETER = 20
 
 # The RAM inputs come straight from flops and the RAM holds for 50 ps, so hold repair leaves them
 # at zero slack on the global-route estimate, and on the routed parasitics they came out up to
-# 31 ps short.
-# Repair is asked for 50 ps of hold slack to cover that difference.
+# 31 ps short. Repair is asked for 50 ps of hold slack to cover that difference.
 export HOLD_SLACK_MARGIN = 50
