@@ -8,9 +8,9 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macr
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
 
-# The flops sit in the narrow channels between the macros, and the default clusters of up to 30
-# sinks over 50 um left level buffers driving leaves on the far side of a macro (192 ps of skew).
-# Clusters of 10 sinks within 20 um bring that skew down to 113 ps on the same placement.
+# The flops sit in the narrow channels between the macros, where the default clusters of up to
+# 30 sinks over 50 um gave 192 ps of skew. Clusters of 10 sinks within 20 um bring it down to
+# 113 ps on the same placement.
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
 
