@@ -7,3 +7,14 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macr
 
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
+
+# The flops sit in the narrow channels between the macros, where the default clusters of up to
+# 30 sinks over 50 um gave 192 ps of skew. Clusters of 10 sinks within 20 um bring it down to
+# 113 ps on the same placement.
+export CTS_CLUSTER_SIZE = 10
+export CTS_CLUSTER_DIAMETER = 20
+
+# The RAM inputs come straight from flops against the RAM's 50 ps hold time. Once routed, the
+# flop clocks arrive 30 to 50 ps earlier than on the global-route estimate but the RAM clocks only
+# about 30 ps earlier, so hold repair is asked for 50 ps of slack to stay ahead of the change.
+export HOLD_SLACK_MARGIN = 50
