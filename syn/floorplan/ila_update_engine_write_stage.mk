@@ -1,7 +1,7 @@
 # The macro placer did not finish the mirror's 19 macros in 13 minutes, so they are placed by
-# script in two rows of five facing pairs. The die is sized for the macros and kept narrow,
-# because on a die of 400 by 400 um the register clock tree reached 1.27 ns of insertion and
-# every input that goes straight to a flop needed hold buffers for all of it.
+# script in two rows of five facing pairs. The die is sized for the macros and kept narrow to
+# keep the register clock tree short, because on a die of 400 by 400 um it reached 1.27 ns of
+# insertion, and its skew has to be bought back with hold buffers.
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 266 382
 export CORE_AREA = 1.08 1.08 264.92 380.92
