@@ -399,14 +399,14 @@ acceptance, and results must follow the command order. The testbench also
 checks the result timing of the specification, that `lookup_tready_o` is low
 at 15 outstanding lookups and otherwise only for entry writes at least 16
 cycles apart, and that a held result or completion does not change. The TCAM
-model starts with random contents. The netlist run takes about 20 minutes, so
+model starts with random contents. The netlist run takes about 15 minutes, so
 it is kept outside CI. `make gls-rtl` runs the same testbench and case on the
 RTL in Verilator in under a minute, and CI runs it. Icarus does not evaluate
 the concurrent assertions of the TCAM model, only its known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
-| `ila_top` netlist of `make synth`, 382,399 cells, 96 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 207 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,288 cycles | pass, every control output known from reset on | 1 min to compile, 19.1 min to run on a loaded machine | `make synth`, then `make gls` |
+| `ila_top` netlist of `make synth`, 382,095 cells, 96 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 207 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,288 cycles | pass, every control output known from reset on | 1 min to compile, 12.4 min to run on a loaded machine | `make synth`, then `make gls` |
 | `ila_top` RTL in Verilator | the same case | pass | 50 s with the build | `make gls-rtl` |
 
 ## Known issues
@@ -472,9 +472,6 @@ Each line gives the issue and its reason.
   new answer before the completion is offered, and none is taken while a move
   chain is partly committed. Results between two commits of one command, and
   acceptance in the first cycle after a reset, are checked at the RTL only.
-  The netlist of the `make gls` run was synthesized before a renaming of
-  checks and signals in five units, which was compared with the earlier RTL
-  for a bounded number of cycles only.
 - The full top cannot be laid out as it stands, because the TCAM macro has no
   layout view, so paths between units are timed only by `make synth`. The
   input and output delays in the SDC (20% of the period, 44 ps and 0 ps
