@@ -497,7 +497,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--test-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
     if args.action == "draw":
         draw(args)
