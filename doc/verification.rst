@@ -873,7 +873,7 @@ the line, so a row follows its line when code above it moves, and the report
 fails on a row that matches no point.
 
 Every line and branch point of the RTL is covered, and every cover point is
-hit, with 13 points excluded. In the measured run 51 tests passed and one
+hit, with 13 points excluded. In the measured run 64 tests passed and one
 seed of ``test-update_engine_rate``, whose command rate is a known issue,
 failed and left no data of its failing run.
 

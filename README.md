@@ -141,10 +141,10 @@ installed, because those have no Debian package that fits. The tools used are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
 
-A run of `.ci/run` on a fresh clone with an empty HOME took 1,318 s on an
-8-core machine that was also running three layouts: lint 2 s, elab 17 s,
-`make formal-ci` 311 s, mutants 478 s, `make gls-rtl` 22 s and the coverage
-run 488 s, with 51 tests passing and the one known failing test listed below.
+A run of `.ci/run` on a fresh clone with an empty HOME took 1,406 s on an
+8-core machine that was also running two layouts: lint 3 s, elab 19 s,
+`make formal-ci` 257 s, mutants 584 s, `make gls-rtl` 20 s and the coverage
+run 523 s, with 64 tests passing and the one known failing test listed below.
 CI has not been timed as a whole on two cores. There `make formal-ci` took
 705 s and `make coverage` about 20 minutes, each on two jobs of a loaded
 machine.
@@ -204,9 +204,9 @@ CI run above:
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 400/400 line points, 545/545 branch points, 315/315 cover points, 13 points excluded by 12 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 400/400 line points, 545/545 branch points, 319/319 cover points, 13 points excluded by 12 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, 1 waived (m039) | `make mutants` |
-| CI run time | about half an hour | 1,318 s | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 1,406 s | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
 | Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +828.1 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
 
@@ -330,7 +330,12 @@ timing repair after CTS, `syn/pnr_hold.tcl` sets them again against the clock
 pin of the unit's earliest-clocked flop (RAM macros are left out, because a
 neighbour launches from a flop), with the same budgets. A registered input
 then needs hold buffers only for the skew of the tree, not for its whole
-insertion delay.
+insertion delay. With it, CTS found no hold violation in the key builder, the
+expander buffer and the reduced resolver, where it had inserted 7,085 hold
+buffers in the key builder and 28,764 in the resolver before, and the write
+stage's hold repair converged at 7,035 buffers where it had been stopped at
+31,000 without converging. The routed SDC of each run keeps the reference, so
+`syn/pnr_corners.tcl` times the ports the same way.
 
 Pins go on M4 and M6 at the top and bottom and on M5 and M7 at the sides,
 because the lookup and command units have more ports than one layer pair holds
@@ -340,46 +345,47 @@ is allowed up to one buffer per cell in every repair after CTS. A unit with
 RAM macros places them in rows of facing pairs from its own floorplan file in
 `syn/floorplan/`.
 
-Every row of the table below was measured with the earlier SDC, whose input
-minimum delay was taken from the ideal clock in every step of the flow, so hold
-repair bought back the whole insertion delay of the tree on every registered
-input. None of these units has been laid out again with the port delays
-referenced to its clock tree.
+The first table holds the runs with the port delays referenced to the clock
+tree. They were made on the RTL as it stood before the commit hold of the
+search arbiter and register block and before the second renaming of names and
+comments, which left the logic of these units unchanged. The RAM units use
+their own floorplan files: a 50 ps hold margin, because routing moves the flop
+clocks earlier than the RAM clocks by up to 55 ps against the global-route
+estimate, and clock clusters of 10 sinks within 20 um, which cut the flop skew
+of the action fetch from 234 ps to 136 ps.
 
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result | Port delays from |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass | ideal clock |
-| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass | ideal clock |
-| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass | ideal clock |
-| `ila_search_arbiter` | whole | 10,785 | 1,230 | +934.5 | +12.7 | +1,116.0 | +15.7 | 0 | 81 min | pass | ideal clock |
-| `ila_rule_expander_gen` | submodule | 6,673 | 891 | +888.3 | +22.5 | +1,372.2 | +20.2 | 0 | 58 min | pass | ideal clock |
-| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass | ideal clock |
-| `ila_update_engine_plan_stage` | submodule, whole | 7,793 | 907 | +521.2 | +9.6 | +980.6 | +13.8 | 0 | 17 min | pass | ideal clock |
-| `ila_update_engine_order` | submodule, whole | 5,775 | 743 | +994.8 | +15.5 | +1,417.0 | +21.3 | 0 | 24 min | pass | ideal clock |
-| `ila_update_engine_space` | submodule, whole | 5,192 | 610 | +993.3 | +10.9 | +1,439.1 | +18.1 | 0 | 21 min | pass | ideal clock |
-| `ila_action_fetch` | whole, 8 RAM macros | 14,712 | 28,035 with the macros | +322.5 | -9.7 | +1,157.4 | -30.6 | 0 | 49 min | fail, hold | ideal clock |
-| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 12,003 | 27,745 with the macros | +373.6 | -0.8 | +1,128.8 | -19.6 | 0 | 38 min | fail, hold | ideal clock |
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 152 min, 3 threads | pass |
+| `ila_action_fetch` | whole, 8 RAM macros | 12,346 | 27,870 with the macros | +1,081.9 | +44.1 | +1,473.9 | +7.4 | 0 | 90 min, 2 threads | pass |
+| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 11,175 | 27,687 with the macros | +924.1 | +79.9 | +1,283.0 | +29.5 | 0 | 72 min, 2 threads | pass |
+| `ila_update_engine_order` | submodule, whole | 5,105 | 694 | +1,042.5 | +33.4 | +1,449.5 | +36.5 | 0 | 23 min, 1 thread | pass |
+| `ila_update_engine_space` | submodule, whole | 5,157 | 607 | +855.5 | +38.0 | +1,370.7 | +38.8 | 0 | 25 min, 1 thread | pass |
+| `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 26 min, 2 threads | pass |
+| `ila_search_arbiter` | whole | 7,289 | 975 | +986.8 | +70.7 | +1,153.3 | +38.9 | 0 | 23 min, 2 threads | pass |
+| `ila_update_engine_plan_stage` | submodule, whole | 7,338 | 874 | +561.1 | +41.5 | +981.2 | +30.7 | 0 | 33 min, 1 thread | pass |
+
+The second table holds the earlier runs, made with the SDC's port delays
+taken from the ideal clock in every step of the flow, so hold repair bought
+back the whole insertion delay of the tree on every registered input. These
+units passed on that basis and have not all been laid out again.
+
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass |
+| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass |
+| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass |
+| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass |
 
 Each row is measured by `make pnr-<unit>`. Cells and area are those after
 routing, with buffers, tap and tie cells but without fillers. Run times are on
-two or three threads of a shared 8-core machine, most of the time overloaded.
-The first three rows were laid out before the 14-cycle lookup pipeline was
-merged. The RTL of `ila_cmd_if` and `ila_reg_block` has not changed since.
-`ila_result_queue.sv` has changed in two lines, and its run was made from the
-previous config, whose pins sat on M4 and M5 only, with the corner figures
-read from it afterwards by `syn/pnr_corners.tcl`. The `ila_reg_block` run was
-cut at routing when the disk of the machine filled and was resumed from its
-global route. The search arbiter and the two expander submodules were laid out
-before a renaming of their checks and signals, which was compared with the
-earlier RTL for a bounded number of cycles only.
-
-`ila_action_fetch` and `ila_update_engine_links` are routed with no DRC
-violation and meet setup, but miss hold at the RAM input pins. In the action
-fetch the failing paths run from the row data registers to the RAM data pins, where the RAM clock
-arrives about 47 ps after the register clock against the RAM's 50 ps hold
-time. CTS does not balance the RAM branch of the clock with the register
-branch, and hold repair leaves these paths. The units that are not in the
-table have no finished layout (see the known issues).
+one to three threads of a shared 8-core machine, most of the time overloaded
+and swapping, so they say little about the flow itself. In the second table
+the first three rows were laid out before the 14-cycle lookup pipeline was
+merged, `ila_result_queue` from the previous config, whose pins sat on M4 and
+M5 only, and `ila_reg_block` was resumed from its global route after the disk
+filled. The units that are in neither table have no finished layout (see the
+known issues).
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -430,38 +436,44 @@ Each line gives the issue and its reason.
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
-- `make pnr` does not pass, so this is not release 1.0. Nine units pass
-  (table above). `ila_action_fetch` misses hold by 9.7 ps (WC) and 30.6 ps
-  (BC) at the RAM data pins after three runs, two of them on its own macro
-  floorplan, and `ila_update_engine_links` misses hold by 0.8 ps (WC) and
-  19.6 ps (BC) at its RAM input pins after one run, for the same reason: CTS
-  does not balance the RAM clock branch with the register branch. These have
-  no finished layout:
-  `ila_key_builder` (35,091 cells, whose detailed routing was stopped once for
-  memory and resumed from its global route, and had 12,991 violations left
-  after its first pass when this was written), `ila_rule_expander_buffer`
-  (31,065 cells, stopped in detailed routing and resumed from its global
-  route, still in its second pass when this was written), the reduced
-  `ila_match_resolver` (CTS added 28,764 hold buffers on 2,940 endpoints, 46%
-  more area, and global routing was still removing overflow),
-  `ila_update_engine_map` (its detailed routing was killed by the machine's
-  out-of-memory handler at 9.2 GB, after a global route without overflow and
-  +675 ps of setup slack) and `ila_update_engine_write_stage` (hold repair on a
-  400 um die with a clock insertion delay of up to 1,272 ps started at
-  -1,016 ps on 3,311 endpoints and was stopped at 31,000 buffers. A compact
-  floorplan of facing macro pairs is committed and has not been run).
-- The input minimum delay of the SDC (44 ps) is taken from an ideal clock,
-  while the capturing flops see the unit's propagated clock tree, so hold
-  repair buys back the whole insertion delay on every registered input. In
-  the assembled block both flops sit on one balanced tree, so the budget is
-  pessimistic for hold, and the maximum delay is optimistic for setup by the
-  same amount. The cost grows with the die rather than the logic: 3,496 hold
-  buffers on 1,340 endpoints in the search arbiter (45 um die), 7,085 on 735 in
-  the key builder (99 um, insertion 225 to 322 ps), 3,591 on 372 in the action
-  fetch (691 ps), 28,764 on 2,940 in the reduced resolver and over 31,000 in
-  the update engine's write stage (1,272 ps). `syn/pnr_hold.tcl` now
-  references the port delays to the unit's clock tree after CTS (see the
-  layout section), and every layout row above predates that change.
+- `make pnr` does not pass on every unit, so this is not release 1.0. Four
+  units have no finished layout after two attempts each. Their runs were
+  stopped for memory or time, and the last run of each reached detailed
+  routing:
+  - `ila_key_builder` (35,091 cells before layout). CTS found no hold
+    violation once the port delays were referenced, where 7,085 hold buffers
+    had been needed before. Routing was stopped at 30% of its first pass with
+    2,632 violations.
+  - The reduced `ila_match_resolver`. CTS found no hold violation, where
+    28,764 buffers had been needed before. Routing was stopped at 50% of its
+    second pass with 7,327 violations.
+  - The reduced `ila_update_engine_map` (24,233 cells). CTS found no hold
+    violation, and global routing ended without overflow at +644 ps setup.
+    Routing was stopped at 30% of its first pass when the machine ran out of
+    memory.
+  - The reduced `ila_update_engine_write_stage` (19 RAM macros on a 266 by
+    382 um die). Hold repair converged at 7,035 buffers, with 208 ps of hold
+    skew in the flop tree. The first routing pass ended after 80 minutes with
+    5,574 violations at 9.8 GB and the run was stopped, so the hold of its RAM
+    data pins after routing is not known.
+
+  Each needs about 10 GB free for its router and more than 80 minutes of
+  routing.
+- The units of the second layout table were laid out with the earlier SDC, whose
+  port delays came from the ideal clock, and `ila_cmd_if`, `ila_result_queue`,
+  `ila_reg_block` and `ila_rule_expander_emit` have not been laid out again
+  with the delays referenced to the clock tree. The search arbiter and
+  register block have also changed since their runs, with the commit hold
+  behind a waiting profile write.
+- The action fetch passes BC hold by only 7.4 ps, at a RAM data pin. Routing
+  takes up to 53 ps of hold slack off the RAM input pins, against the 50 ps
+  margin of its floorplan file. Its clock root sits about 190 um of wire from
+  the `clk_i` pin in the corner of the die, and a pin near the root would
+  likely shrink that shift. It was not tried.
+- The flow's CTS cannot be told to clock the RAM macros early on purpose. The
+  delay-buffer derate option of the installed `clock_tree_synthesis` is never
+  applied, and the macro clustering options left the tree unchanged, so the
+  RAM units rely on the hold margin instead.
 - The top modules of the rule expander (12,073 cells) and of the update
   engine (about 265 cells and the rule table RAM) are not laid out, because
   each is laid out as its submodules.
