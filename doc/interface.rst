@@ -176,12 +176,12 @@ Acceptance
 A lookup is outstanding from the cycle of its transfer until the cycle in which
 its result is transferred. ``lookup_tready_o`` is high in a cycle exactly when
 the block is out of reset, fewer than 15 lookups were outstanding at the end of
-the previous cycle, and the cycle is not taken by an entry write. The block
-takes a cycle for an entry write only when the update engine has a write
-waiting, and never takes two such cycles less than 16 cycles apart. While no
-write is waiting and the result port has been ready, the block accepts a lookup
-in every cycle. While writes are waiting without end, it accepts 15 lookups in
-every 16 cycles.
+the previous cycle, and the cycle is not taken by a write slot. A write slot
+writes up to one entry in each bank of one region (`Write slots`_). The block
+takes a cycle for a write slot only when the update engine has one waiting, and
+never takes two such cycles less than 16 cycles apart. While no slot is waiting
+and the result port has been ready, the block accepts a lookup in every cycle.
+While slots are waiting without end, it accepts 15 lookups in every 16 cycles.
 
 Latency and order
 ~~~~~~~~~~~~~~~~~
@@ -213,7 +213,8 @@ Results
      - Tag of the lookup
    * - 108:96
      - entry
-     - Index of the first matching entry, zero on a miss
+     - Physical index of the first matching entry (`Table and placement`_),
+       zero on a miss
    * - 126:109
      - reserved
      - Zero
@@ -689,75 +690,115 @@ and the cycles of these pauses are free.
 Table and placement
 -------------------
 
-The table holds 8,192 entries in eight banks of 1,024, and entry *i* lies in
-bank ⌊*i*/1024⌋. A lower entry index has higher priority. An enabled profile
-owns a region of whole banks, from its first to its last bank, and a disabled
-profile owns no bank. Regions of enabled profiles never overlap.
+The table holds 8,192 entries in eight banks of 1,024. Entry *i* is row
+*i* mod 1,024 of bank ⌊*i*/1024⌋, and *i* is its physical index. An enabled
+profile owns a region of whole banks, from its first bank *f* to its last bank,
+*b* banks in all, and a disabled profile owns no bank. Regions of enabled
+profiles never overlap.
+
+Priority inside a region runs across its banks before it runs down them. The
+region's positions are numbered from 1,024 × *f* to 1,024 × (*f* + *b*) - 1,
+the same numbers as its physical indices. Position *p*, with offset
+*q* = *p* - 1,024 × *f*, is row ⌊*q*/*b*⌋ of bank *f* + (*q* mod *b*), and a
+lower position has higher priority. The table shows the first positions of
+three regions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Position
+     - Bank and row
+   * - *f* = 0, *b* = 8
+     - 0, 1, ..., 7, 8
+     - bank 0 row 0, bank 1 row 0, ..., bank 7 row 0, bank 0 row 1
+   * - *f* = 2, *b* = 3
+     - 2048, 2049, 2050, 2051
+     - bank 2 row 0, bank 3 row 0, bank 4 row 0, bank 2 row 1
+   * - *f* = 5, *b* = 1
+     - 5120 + *r*
+     - bank 5 row *r*
 
 A rule is named by a rule number inside its profile's region, from
-1,024 × first bank to 1,024 × (last bank + 1) - 1, and among the rules of a
-profile the lower rule number wins. Every rule occupies one contiguous block of
-entries inside its region, and blocks appear in rule-number order. Free entries
-lie between blocks.
+1,024 × *f* to 1,024 × (*f* + *b*) - 1, and among the rules of a profile the
+lower rule number wins. Every rule occupies one contiguous block of positions
+inside its region, and blocks appear in rule-number order. Free positions lie
+between blocks. Since rule numbers and positions share one range, a rule can
+be placed near the position of its own number.
 
-The placement is exact, so the entry index of a result and the moves of a
-completion can be predicted.
+The placement is exact, so the entry index of a result, the moves of a
+completion and the write slots of a command can be predicted.
 
 Insert placement
 ~~~~~~~~~~~~~~~~
 
 Let *C* be the entry count of the new rule *n*, *prev* the present rule of the
 profile with the greatest number below *n*, and *next* the present rule with
-the least number above *n*. The gap runs from the entry after the block of
-*prev* (or the first entry of the region) to the entry before the block of
-*next* (or the last entry of the region), and holds *G* entries.
+the least number above *n*. The gap runs from the position after the block of
+*prev* (or the first position of the region) to the position before the block
+of *next* (or the last position of the region), and holds *G* positions.
 
 When *G* ≥ *C*, the rule is placed as close to its own rule number as the
-gap allows: its first entry is *n* - ⌊*C*/2⌋, raised to the gap's first entry
-or lowered to the gap's last entry minus *C* - 1 where that value would not
-fit. Because rule numbers and entry indices share one range, this keeps every
-rule near its natural position and spreads the free entries over the region.
+gap allows: its first position is *n* - ⌊*C*/2⌋, raised to the gap's first
+position or lowered to the gap's last position minus *C* - 1 where that value
+would not fit. This keeps every rule near its natural position and spreads the
+free positions over the region.
 
-Otherwise a shortfall of *S* = *C* - *G* entries is made up by moving blocks
-away from the gap. Let *F*\ :sub:`up` and *F*\ :sub:`down` be the free entries
-of the region above and below the gap. Two splits of the shortfall are
-considered:
+Otherwise a shortfall of *S* = *C* - *G* positions is made up by moving blocks
+away from the gap. Let *F*\ :sub:`up` and *F*\ :sub:`down` be the free
+positions of the region above and below the gap. Two splits of the shortfall
+are considered:
 
 * the upward split, in which the blocks above the gap supply
-  *S*\ :sub:`up` = min(*S*, *F*\ :sub:`up`) entries and the blocks below it the
-  remaining *S*\ :sub:`down` = *S* - *S*\ :sub:`up`,
+  *S*\ :sub:`up` = min(*S*, *F*\ :sub:`up`) positions and the blocks below it
+  the remaining *S*\ :sub:`down` = *S* - *S*\ :sub:`up`,
 * the downward split, in which the blocks below the gap supply all *S*
-  entries, considered only when *F*\ :sub:`down` ≥ *S*.
+  positions, considered only when *F*\ :sub:`down` ≥ *S*.
 
 For a split, the block of *next* moves up by *d*\ :sub:`1` = *S*\ :sub:`up`,
 and each following block above the gap moves up by
-*d*\ :sub:`i+1` = max(0, *d*\ :sub:`i` - *f*\ :sub:`i`), where *f*\ :sub:`i` is
-the number of free entries between block *i* and block *i* + 1 (or the region
-end). Blocks with a displacement of zero stay. Below the gap, the block of
-*prev* moves down by *S*\ :sub:`down`, and the blocks before it follow by the
-same rule. The cost of a split is the sum of min(*d*, *m*) over its moved
-blocks. The split with the lower cost is taken, and the upward split on a tie.
+*d*\ :sub:`i+1` = max(0, *d*\ :sub:`i` - *f*\ :sub:`i`), where *f*\ :sub:`i`
+is the number of free positions between block *i* and block *i* + 1 (or the
+region end). Blocks with a displacement of zero stay. Below the gap, the block
+of *prev* moves down by *S*\ :sub:`down`, and the blocks before it follow by
+the same rule. A block of *m* positions moved by *d* takes min(*d*, *m*) entry
+writes in ⌈min(*d*, *m*)/*b*⌉ write slots. The cost of a split is the sum of
+these slots over its moved blocks. The split with the lower cost is taken, and
+the upward split on a tie.
 
 The blocks above the gap move first, the farthest first, and then the blocks
 below the gap, the farthest first. The new rule is then written at the gap's
-first entry minus *S*\ :sub:`down`, and fills the enlarged gap exactly.
+first position minus *S*\ :sub:`down`, and fills the enlarged gap exactly.
 
-A block of *m* entries moved by *d* costs min(*d*, *m*) entry writes, which
-are the entry moves of the completion. When *d* ≥ *m* the whole block is
-copied in order to its new place. When *d* < *m*, only the *d* entries at its
-near end are copied, past its far end: in a move up, the entry at offset *j*
-(*j* < *d*) goes to offset *m* + *j* of the old block, and in a move down the
-entry at offset *j* (*j* ≥ *m* - *d*) goes to offset *j* - *m*. Every entry of
-a rule keeps its pattern and action, so a move never changes the rule that a
-lookup finds, but it can change which of the rule's entries is reported.
+When *d* ≥ *m* the whole block is copied in order to its new place. When
+*d* < *m*, only the *d* positions at its near end are copied, past its far
+end: in a move up, the entry at offset *j* (*j* < *d*) goes to offset *m* + *j*
+of the old block, and in a move down the entry at offset *j* (*j* ≥ *m* - *d*)
+goes to offset *j* - *m*. The entry moves of the completion are the sum of
+min(*d*, *m*) over the moved blocks. Every entry of a rule keeps its pattern
+and action, so a move never changes the rule that a lookup finds, but it can
+change which of the rule's entries is reported.
 
 A new rule's entries are written in the order of `Entries of a rule`_ from its
-first entry.
+first position.
+
+Write slots
+~~~~~~~~~~~
+
+Any *b* consecutive positions of a region lie in *b* different banks, so one
+write slot can write all of them. The entry writes of a moved block, in the
+order of their target positions, and then the entries of a new rule, in order
+from its first position, are taken *b* at a time, so *k* writes of one block
+take ⌈*k*/*b*⌉ slots and no slot holds writes of two blocks. An insert with
+moved blocks of writes *k*\ :sub:`1` to *k*\ :sub:`j` therefore takes
+⌈*C*/*b*⌉ plus the sum of ⌈*k*\ :sub:`i`/*b*⌉ write slots, and a delete
+takes none. A moved block's commit change enters the pipeline after its last
+slot and before the first slot of the next block.
 
 Ordering and atomicity
 ----------------------
 
-Lookups, entry writes and commit changes enter one pipeline in one order. A
+Lookups, write slots and commit changes enter one pipeline in one order. A
 rule's entries are written to free entries and then made valid together by one
 commit change. A moved block is copied to free entries, and one commit change
 then makes the copy valid and the vacated entries invalid. A delete is one
@@ -768,7 +809,8 @@ It follows that the hit and action of every result are those of the first
 matching rule of the rule set as it stood between two commands, never of a
 partly inserted or partly deleted rule, and that a rule present both before
 and after a move is found throughout the move. The entry index is the lowest
-committed matching entry when the lookup passes the match resolver. While an
+committed matching position when the lookup passes the match resolver, given
+as its physical index. While an
 insert's move chain runs, a moved block's copy can be that entry, so the index
 can differ from the one that the rule set before or after the insert gives.
 Each command's commit change enters the pipeline before its completion is

@@ -11,7 +11,7 @@ ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
 
 # units with their instance names in the top, for the per-unit timing report
 SYNTH_UNITS := u_search_arbiter u_key_builder u_match_resolver u_action_fetch u_result_queue \
-	u_cmd_if u_rule_expander u_update_engine u_reg_block u_write_delay u_commit_delay \
+	u_cmd_if u_rule_expander u_update_engine u_reg_block u_write_delay u_commit_convert u_write_slots \
 	u_action_delay g_bank u_reset_sync
 
 # ABC can hang when TMPDIR is a long path, so it is set to /tmp. Warning 1212 flags timing

@@ -10,6 +10,8 @@ rtl/ila_range_encoder.sv
 rtl/ila_key_builder.sv
 rtl/ila_search_arbiter.sv
 rtl/ila_tcam_bank.sv
+rtl/ila_commit_convert.sv
+rtl/ila_write_slots.sv
 rtl/ila_match_resolver.sv
 rtl/ila_action_fetch.sv
 rtl/ila_result_queue.sv
@@ -24,6 +26,7 @@ rtl/ila_update_engine_links.sv
 rtl/ila_update_engine_plan.sv
 rtl/ila_update_engine_move.sv
 rtl/ila_update_engine_space.sv
+rtl/ila_update_engine_mirror.sv
 rtl/ila_update_engine_order.sv
 rtl/ila_update_engine_plan_stage.sv
 rtl/ila_update_engine_write_stage.sv

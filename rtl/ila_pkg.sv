@@ -27,6 +27,9 @@ package ila_pkg;
   localparam int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_ENTRIES);
   localparam int unsigned BANK_SEL_W = 3;
+  localparam int unsigned BANK_COUNT_W = BANK_SEL_W + 1;
+  localparam int unsigned RECIPROCAL_W = 17;
+  localparam int unsigned QUOTIENT_W = ENTRY_W + 1;
   localparam int unsigned RULE_W = ENTRY_W;
   localparam int unsigned WORD_W = 16;
   localparam int unsigned KEY_W = KEY_WORDS * WORD_W;
@@ -173,22 +176,56 @@ package ila_pkg;
   } lookup_t;
 
   typedef struct packed {
-    logic [ENTRY_W-1:0]  index;
-    tern_t               pattern;
-    logic [ACTION_W-1:0] action;
-  } entry_write_t;
-
-  typedef struct packed {
     logic               valid;
     logic [ENTRY_W-1:0] lo;
     logic [ENTRY_W-1:0] hi;
   } entry_range_t;
 
-  // one commit change, the clear range is applied before the set range
+  // banks of a profile's region, both inclusive
   typedef struct packed {
+    logic [BANK_SEL_W-1:0] first_bank;
+    logic [BANK_SEL_W-1:0] last_bank;
+  } region_t;
+
+  // one commit change, two position ranges of one region, the clear range applied first
+  typedef struct packed {
+    region_t      region;
     entry_range_t set;
     entry_range_t clr;
   } commit_t;
+
+  // a position of a region as the entry row and the bank inside the region
+  typedef struct packed {
+    logic [BANK_ADDR_W-1:0] row;
+    logic [BANK_SEL_W-1:0]  col;
+  } pair_t;
+
+  typedef struct packed {
+    logic  valid;
+    pair_t lo;
+    pair_t hi;
+  } pair_range_t;
+
+  // a commit change as it reaches the match resolver
+  typedef struct packed {
+    region_t     region;
+    pair_range_t set;
+    pair_range_t clr;
+  } pair_commit_t;
+
+  // one entry loaded into a staging set, at its physical bank and row
+  typedef struct packed {
+    logic [BANK_SEL_W-1:0]  bank;
+    logic [BANK_ADDR_W-1:0] row;
+    tern_t                  pattern;
+    logic [ACTION_W-1:0]    action;
+  } slot_load_t;
+
+  // write slot marker, carried down the pipeline to fire a staging set
+  typedef struct packed {
+    logic                 set;
+    logic [NUM_BANKS-1:0] banks;
+  } slot_marker_t;
 
   // parsed command handed from the command interface to the expander
   typedef struct packed {
@@ -264,6 +301,36 @@ package ila_pkg;
       CHUNK_4: return 3'd4;
       default: return 3'd1;
     endcase
+  endfunction
+
+  // banks in a region
+  function automatic logic [BANK_COUNT_W-1:0] region_banks(region_t region);
+    return BANK_COUNT_W'(region.last_bank) - BANK_COUNT_W'(region.first_bank) + 1'b1;
+  endfunction
+
+  // ceil(2^16 / banks), the rounded-up reciprocal that replaces a divide by the bank count
+  function automatic logic [RECIPROCAL_W-1:0] bank_reciprocal(logic [BANK_COUNT_W-1:0] banks);
+    case (banks)
+      4'd1: return 17'd65536;
+      4'd2: return 17'd32768;
+      4'd3: return 17'd21846;
+      4'd4: return 17'd16384;
+      4'd5: return 17'd13108;
+      4'd6: return 17'd10923;
+      4'd7: return 17'd9363;
+      default: return 17'd8192;
+    endcase
+  endfunction
+
+  // floor(value / banks) by the reciprocal, exact for every value below 13,107 and every bank
+  // count up to eight, which covers positions and block sizes with room to spare
+  function automatic logic [QUOTIENT_W-1:0] bank_quotient(logic [QUOTIENT_W-1:0] value,
+                                                           logic [BANK_COUNT_W-1:0] banks);
+    logic [QUOTIENT_W+RECIPROCAL_W-1:0] product;
+    product = (QUOTIENT_W + RECIPROCAL_W)'(value) * (QUOTIENT_W + RECIPROCAL_W)'(bank_reciprocal(
+        banks
+    ));
+    return QUOTIENT_W'(product >> 16);
   endfunction
 
 endpackage

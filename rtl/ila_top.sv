@@ -59,7 +59,7 @@ module ila_top
   logic slot_lookup_valid;
   lookup_t slot_lookup;
   logic slot_write_valid;
-  entry_write_t slot_write;
+  slot_marker_t slot_write;
   logic slot_commit_valid;
   commit_t slot_commit;
   logic lookup_accepted;
@@ -69,10 +69,13 @@ module ila_top
   logic [NUM_BANKS-1:0] search_bank_enable;
   logic [TAG_W-1:0] search_tag;
 
-  logic bank_write_valid;
-  entry_write_t bank_write;
+  logic bank_marker_valid;
+  slot_marker_t bank_marker;
+  logic [NUM_BANKS-1:0] bank_write_valid;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_write_row;
+  tern_t [NUM_BANKS-1:0] bank_write_pattern;
   logic bank_commit_valid;
-  commit_t bank_commit;
+  pair_commit_t bank_commit;
   logic [NUM_BANKS-1:0][BANK_ENTRIES-1:0] bank_hits;
 
   logic resolved_valid;
@@ -80,17 +83,24 @@ module ila_top
   logic resolved_hit;
   logic [ENTRY_W-1:0] resolved_entry;
 
-  logic action_write_valid;
-  logic [ENTRY_W-1:0] action_write_entry;
-  logic [ACTION_W-1:0] action_write_data;
+  logic action_marker_valid;
+  slot_marker_t action_marker;
+  logic [NUM_BANKS-1:0] action_write_valid;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] action_write_row;
+  logic [NUM_BANKS-1:0][ACTION_W-1:0] action_write_data;
 
   logic fetched_valid;
   result_t fetched_result;
   logic result_taken;
 
+  logic load_valid;
+  logic load_ready;
+  slot_load_t load;
+  logic slot_valid;
+  logic slot_ready;
   logic update_write_valid;
   logic update_write_ready;
-  entry_write_t update_write;
+  slot_marker_t update_write;
   logic update_commit_valid;
   logic update_commit_ready;
   commit_t update_commit;
@@ -161,28 +171,26 @@ module ila_top
       .search_tag_o        (search_tag)
   );
 
+  // slot markers travel beside the key to the banks and then to the action parts
   ila_delay #(
-      .Width($bits(entry_write_t)),
+      .Width($bits(slot_marker_t)),
       .Depth(KEY_STAGES)
   ) u_write_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .valid_i(slot_write_valid),
       .data_i (slot_write),
-      .valid_o(bank_write_valid),
-      .data_o (bank_write)
+      .valid_o(bank_marker_valid),
+      .data_o (bank_marker)
   );
 
-  ila_delay #(
-      .Width($bits(commit_t)),
-      .Depth(KEY_STAGES)
-  ) u_commit_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .valid_i(slot_commit_valid),
-      .data_i (slot_commit),
-      .valid_o(bank_commit_valid),
-      .data_o (bank_commit)
+  ila_commit_convert u_commit_convert (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .commit_valid_i(slot_commit_valid),
+      .commit_i      (slot_commit),
+      .commit_valid_o(bank_commit_valid),
+      .commit_o      (bank_commit)
   );
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -190,10 +198,10 @@ module ila_top
         .clk_i         (clk_i),
         .search_valid_i(search_valid & search_bank_enable[bank]),
         .search_key_i  (search_key),
-        .write_valid_i (bank_write_valid && (bank_write.index[ENTRY_W-1:BANK_ADDR_W] == bank)),
-        .write_addr_i  (bank_write.index[BANK_ADDR_W-1:0]),
-        .write_value_i (bank_write.pattern.value),
-        .write_care_i  (bank_write.pattern.care),
+        .write_valid_i (bank_write_valid[bank]),
+        .write_addr_i  (bank_write_row[bank]),
+        .write_value_i (bank_write_pattern[bank].value),
+        .write_care_i  (bank_write_pattern[bank].care),
         .hit_o         (bank_hits[bank])
     );
   end
@@ -214,15 +222,15 @@ module ila_top
   );
 
   ila_delay #(
-      .Width(ENTRY_W + ACTION_W),
+      .Width($bits(slot_marker_t)),
       .Depth(ACTION_STAGES)
   ) u_action_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
-      .valid_i(bank_write_valid),
-      .data_i ({bank_write.index, bank_write.action}),
-      .valid_o(action_write_valid),
-      .data_o ({action_write_entry, action_write_data})
+      .valid_i(bank_marker_valid),
+      .data_i (bank_marker),
+      .valid_o(action_marker_valid),
+      .data_o (action_marker)
   );
 
   ila_action_fetch u_action_fetch (
@@ -233,7 +241,7 @@ module ila_top
       .lookup_hit_i  (resolved_hit),
       .lookup_entry_i(resolved_entry),
       .write_valid_i (action_write_valid),
-      .write_entry_i (action_write_entry),
+      .write_row_i   (action_write_row),
       .write_action_i(action_write_data),
       .result_valid_o(fetched_valid),
       .result_o      (fetched_result)
@@ -302,9 +310,11 @@ module ila_top
       .entry_i        (entry),
       .entry_last_i   (entry_last),
       .hdr_accept_o   (header_accept),
-      .write_valid_o  (update_write_valid),
-      .write_ready_i  (update_write_ready),
-      .write_o        (update_write),
+      .load_valid_o   (load_valid),
+      .load_ready_i   (load_ready),
+      .load_o         (load),
+      .slot_valid_o   (slot_valid),
+      .slot_ready_i   (slot_ready),
       .commit_valid_o (update_commit_valid),
       .commit_ready_i (update_commit_ready),
       .commit_o       (update_commit),
@@ -313,6 +323,29 @@ module ila_top
       .cpl_o          (cpl),
       .bank_has_rule_o(bank_has_rule),
       .occupied_o     (occupied)
+  );
+
+  ila_write_slots u_write_slots (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .load_valid_i         (load_valid),
+      .load_ready_o         (load_ready),
+      .load_i               (load),
+      .slot_valid_i         (slot_valid),
+      .slot_ready_o         (slot_ready),
+      .write_valid_o        (update_write_valid),
+      .write_ready_i        (update_write_ready),
+      .write_o              (update_write),
+      .bank_marker_valid_i  (bank_marker_valid),
+      .bank_marker_i        (bank_marker),
+      .bank_write_valid_o   (bank_write_valid),
+      .bank_write_row_o     (bank_write_row),
+      .bank_write_pattern_o (bank_write_pattern),
+      .action_marker_valid_i(action_marker_valid),
+      .action_marker_i      (action_marker),
+      .action_write_valid_o (action_write_valid),
+      .action_write_row_o   (action_write_row),
+      .action_write_action_o(action_write_data)
   );
 
   ila_reg_block u_reg_block (
