@@ -12,7 +12,7 @@ module ila_search_arbiter
 
     input  logic         write_valid_i,
     output logic         write_ready_o,
-    input  entry_write_t write_i,
+    input  slot_marker_t write_i,
 
     input  logic    commit_valid_i,
     output logic    commit_ready_o,
@@ -24,7 +24,7 @@ module ila_search_arbiter
     output logic         slot_lookup_valid_o,
     output lookup_t      slot_lookup_o,
     output logic         slot_write_valid_o,
-    output entry_write_t slot_write_o,
+    output slot_marker_t slot_write_o,
     output logic         slot_commit_valid_o,
     output commit_t      slot_commit_o,
 

@@ -1,22 +1,25 @@
-# The eight action RAMs stand in one row along the bottom, the two macros of each RAM row
-# facing each other across a channel that holds that row's address and data registers. The
+# The sixteen action RAM macros stand in one row along the bottom, the two macros of each part
+# facing each other across a channel that holds that part's address and data registers. The
 # die is sized for the macros, because the unit has only a few thousand cells of its own, and
 # kept small because the detailed router's memory grows with the die.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 215 200
-export CORE_AREA = 1.08 1.08 213.92 198.92
+export DIE_AREA = 0 0 422 200
+export CORE_AREA = 1.08 1.08 420.92 198.92
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_action_fetch_macros.tcl
 
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
 
-# The flops sit in the narrow channels between the macros, and the default clusters of up to 30
-# sinks over 50 um left level buffers driving leaves on the far side of a macro (234 ps of skew).
-# Clusters of 10 sinks within 20 um bring that skew down to 136 ps on the same placement.
+# The flops sit in the narrow channels between the macros. On the earlier floorplan of eight
+# macros in the same channels, the default clusters of up to 30 sinks over 50 um left level
+# buffers driving leaves on the far side of a macro (234 ps of skew), and clusters of 10 sinks
+# within 20 um brought that skew down to 136 ps. The sixteen-macro floorplan has not been laid
+# out yet, so these settings are carried over unmeasured.
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time. Once routed, the
-# flop clocks arrive 55 to 85 ps earlier than on the global-route estimate but the RAM clocks only
-# about 30 ps earlier, so hold repair is asked for 50 ps of slack to stay ahead of the change.
+# flop clocks of the eight-macro layout arrived 55 to 85 ps earlier than on the global-route
+# estimate but the RAM clocks only about 30 ps earlier, so hold repair is asked for 50 ps of
+# slack to stay ahead of the change.
 export HOLD_SLACK_MARGIN = 50

@@ -7,26 +7,33 @@ set core [$block getCoreArea]
 set core_x [ord::dbu_to_microns [$core xMin]]
 set core_y [ord::dbu_to_microns [$core yMin]]
 
-# macros by RAM row and column
+# macros by part and column, one macro row per part, with or without escaped brackets
+set name_pattern {g_part\\?\[(\d+)\\?\].*g_row\\?\[0\\?\].*g_column\\?\[(\d+)\\?\]}
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getName] ne "fakeram7_2048x39"} {
     continue
   }
-  if {![regexp {g_row\\\[(\d+)\\\]\.g_column\\\[(\d+)\\\]} [$inst getName] -> row column]} {
+  if {![regexp $name_pattern [$inst getName] -> part column]} {
     error "unexpected action RAM instance [$inst getName]"
   }
-  dict set macros $row $column $inst
+  if {[dict exists $macros $part $column]} {
+    error "two action RAM macros at part $part column $column"
+  }
+  dict set macros $part $column $inst
+}
+if {[dict size $macros] != 8} {
+  error "expected eight action RAM parts, found [dict size $macros]"
 }
 
-# Column 0 is mirrored so its pins face column 1 of the same row across the channel. Rows
+# Column 0 is mirrored so its pins face column 1 of the same part across the channel. Parts
 # stand back to back with no placement rows between them, so no point above a macro is
 # further than half a macro from a channel and a clock buffer dropped there can be legalized.
-foreach row [lsort -integer [dict keys $macros]] {
+foreach part [lsort -integer [dict keys $macros]] {
   foreach column {0 1} {
-    set inst [dict get $macros $row $column]
+    set inst [dict get $macros $part $column]
     set width [ord::dbu_to_microns [[$inst getMaster] getWidth]]
-    set x [expr {$core_x + $edge_gap + $row * (2 * $width + $channel + $back_gap)}]
+    set x [expr {$core_x + $edge_gap + $part * (2 * $width + $channel + $back_gap)}]
     set orientation MY
     if {$column == 1} {
       set x [expr {$x + $width + $channel}]

@@ -14,9 +14,9 @@ module tb_action_fetch;
   logic [TAG_W-1:0] lookup_tag = '0;
   logic lookup_hit = 1'b0;
   logic [ENTRY_W-1:0] lookup_entry = '0;
-  logic write_valid = 1'b0;
-  logic [ENTRY_W-1:0] write_entry = '0;
-  action_t write_action = '0;
+  logic [NUM_BANKS-1:0] write_valid = '0;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] write_row = '0;
+  action_t [NUM_BANKS-1:0] write_action = '0;
   logic result_valid;
   result_t result;
 
@@ -28,7 +28,7 @@ module tb_action_fetch;
       .lookup_hit_i  (lookup_hit),
       .lookup_entry_i(lookup_entry),
       .write_valid_i (write_valid),
-      .write_entry_i (write_entry),
+      .write_row_i   (write_row),
       .write_action_i(write_action),
       .result_valid_o(result_valid),
       .result_o      (result)
@@ -42,7 +42,15 @@ module tb_action_fetch;
   int unsigned cycle = 0;
   int unsigned results_checked = 0;
   int unsigned hits_checked = 0;
+  int unsigned part_hits[NUM_BANKS];
+  int unsigned slot_writes = 0;
+  int unsigned full_slots = 0;
   logic [ENTRY_W-1:0] last_written = '0;
+
+  // write slot of the next step, one entry per bank at most
+  logic [NUM_BANKS-1:0] slot_banks = '0;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] slot_rows = '0;
+  action_t [NUM_BANKS-1:0] slot_actions = '0;
 
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
@@ -52,9 +60,19 @@ module tb_action_fetch;
     return {$urandom(), $urandom()};
   endfunction
 
-  // check the result due now, then drive this cycle
-  task automatic step(logic valid, logic hit, int unsigned entry, logic write,
-                      int unsigned write_index, action_t action);
+  function automatic int unsigned entry_of(int unsigned bank, int unsigned row);
+    return bank * BANK_ENTRIES + row;
+  endfunction
+
+  // stage one entry in the write slot of the next step
+  task automatic stage_write(int unsigned bank, int unsigned row, action_t action);
+    slot_banks[bank] = 1'b1;
+    slot_rows[bank] = BANK_ADDR_W'(row);
+    slot_actions[bank] = action;
+  endtask
+
+  // check the result due now, then drive this cycle with a lookup or the staged write slot
+  task automatic step(logic valid, logic hit, int unsigned entry);
     @(negedge clk);
     if (result_valid !== expected_valid[FetchLatency-1]) begin
       $fatal(1, "cycle %0d: result valid %0d, expected %0d", cycle, result_valid,
@@ -65,7 +83,10 @@ module tb_action_fetch;
     end
     if (result_valid) begin
       results_checked++;
-      if (result.hit) hits_checked++;
+      if (result.hit) begin
+        hits_checked++;
+        part_hits[result.entry[ENTRY_W-1:BANK_ADDR_W]]++;
+      end
     end
     for (int unsigned stage = FetchLatency - 1; stage > 0; stage--) begin
       expected[stage] = expected[stage-1];
@@ -76,9 +97,9 @@ module tb_action_fetch;
     lookup_tag = $urandom();
     lookup_hit = hit;
     lookup_entry = ENTRY_W'(entry);
-    write_valid = write;
-    write_entry = ENTRY_W'(write_index);
-    write_action = action;
+    write_valid = slot_banks;
+    write_row = slot_rows;
+    write_action = slot_actions;
 
     expected_valid[0] = valid;
     expected[0] = '0;
@@ -88,18 +109,38 @@ module tb_action_fetch;
       expected[0].entry  = lookup_entry;
       expected[0].action = model_action[entry];
     end
-    if (write) begin
-      model_action[write_index] = action;
-      last_written = write_entry;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (slot_banks[bank]) begin
+        model_action[entry_of(bank, 32'(slot_rows[bank]))] = slot_actions[bank];
+        last_written = ENTRY_W'(entry_of(bank, 32'(slot_rows[bank])));
+      end
     end
+    if (slot_banks != '0) slot_writes++;
+    if (slot_banks == '1) full_slots++;
+    slot_banks = '0;
     cycle++;
+  endtask
+
+  task automatic write_step();
+    step(1'b0, 1'b0, 0);
+  endtask
+
+  // a write slot of random rows in a random set of banks
+  task automatic random_slot();
+    logic [NUM_BANKS-1:0] banks;
+    banks = NUM_BANKS'($urandom());
+    if (banks == '0) banks[$urandom_range(NUM_BANKS-1, 0)] = 1'b1;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (banks[bank]) stage_write(bank, $urandom_range(BANK_ENTRIES - 1, 0), random_action());
+    end
+    write_step();
   endtask
 
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
     lookup_valid = 1'b0;
-    write_valid = 1'b0;
+    write_valid = '0;
     for (int unsigned stage = 0; stage < FetchLatency; stage++) expected_valid[stage] = 1'b0;
     repeat (2) begin
       @(negedge clk);
@@ -111,41 +152,57 @@ module tb_action_fetch;
 
   initial begin
     for (int unsigned stage = 0; stage < FetchLatency; stage++) expected_valid[stage] = 1'b0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) part_hits[bank] = 0;
     apply_reset();
 
-    // fill the table, with misses in between
-    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      step(1'b0, 1'b0, 0, 1'b1, entry, random_action());
-      if (entry % 7 == 0) step(1'b1, 1'b0, $urandom_range(NUM_ENTRIES - 1, 0), 1'b0, 0, '0);
+    // fill the table a row of every bank per slot, with misses in between
+    for (int unsigned row = 0; row < BANK_ENTRIES; row++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) stage_write(bank, row, random_action());
+      write_step();
+      if (row % 7 == 0) step(1'b1, 1'b0, $urandom_range(NUM_ENTRIES - 1, 0));
     end
 
     // a lookup right after the write of its entry reads the new action
-    step(1'b0, 1'b0, 0, 1'b1, 4321, 64'h0123_4567_89AB_CDEF);
-    step(1'b1, 1'b1, 4321, 1'b0, 0, '0);
-    step(1'b0, 1'b0, 0, 1'b1, 4321, 64'hFEDC_BA98_7654_3210);
-    step(1'b1, 1'b1, 4321, 1'b0, 0, '0);
-    step(1'b1, 1'b0, 4321, 1'b0, 0, '0);
-    step(1'b1, 1'b1, NUM_ENTRIES - 1, 1'b0, 0, '0);
-    step(1'b1, 1'b1, 0, 1'b0, 0, '0);
+    stage_write(4, 225, 64'h0123_4567_89AB_CDEF);
+    write_step();
+    step(1'b1, 1'b1, entry_of(4, 225));
+    stage_write(4, 225, 64'hFEDC_BA98_7654_3210);
+    write_step();
+    step(1'b1, 1'b1, entry_of(4, 225));
+    step(1'b1, 1'b0, entry_of(4, 225));
+    step(1'b1, 1'b1, NUM_ENTRIES - 1);
+    step(1'b1, 1'b1, 0);
 
     // a write between two lookups of its entry, the earlier lookup still reads the old action
-    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
-    step(1'b0, 1'b0, 0, 1'b1, 777, random_action());
-    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
-    step(1'b1, 1'b1, 777, 1'b0, 0, '0);
-    step(1'b1, 1'b0, 777, 1'b0, 0, '0);
+    step(1'b1, 1'b1, entry_of(0, 777));
+    stage_write(0, 777, random_action());
+    write_step();
+    step(1'b1, 1'b1, entry_of(0, 777));
+    step(1'b1, 1'b1, entry_of(0, 777));
+    step(1'b1, 1'b0, entry_of(0, 777));
 
-    // write slots one apart, each followed by a lookup of its entry or of the other one
+    // one slot writes the same row in every part, and each part then returns its own action
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) stage_write(bank, 300, random_action());
+    write_step();
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) step(1'b1, 1'b1, entry_of(bank, 300));
+
+    // write slots one apart, each followed by a lookup in a written part or in another one
     for (int unsigned round = 0; round < 64; round++) begin
       int unsigned first;
       int unsigned second;
-      first  = $urandom_range(NUM_ENTRIES - 1, 0);
-      second = (first + 1 + $urandom_range(NUM_ENTRIES - 2, 0)) % NUM_ENTRIES;
-      step(1'b0, 1'b0, 0, 1'b1, first, random_action());
-      step(1'b1, 1'b1, round % 2 == 0 ? first : second, 1'b0, 0, '0);
-      step(1'b0, 1'b0, 0, 1'b1, second, random_action());
-      step(1'b1, 1'b1, second, 1'b0, 0, '0);
-      step(1'b1, 1'b1, first, 1'b0, 0, '0);
+      int unsigned row;
+      first = $urandom_range(NUM_BANKS - 1, 0);
+      second = (first + 1 + $urandom_range(NUM_BANKS - 2, 0)) % NUM_BANKS;
+      row = $urandom_range(BANK_ENTRIES - 1, 0);
+      stage_write(first, row, random_action());
+      write_step();
+      step(1'b1, 1'b1, round % 2 == 0 ? entry_of(first, row) : entry_of(second, row));
+      stage_write(second, row, random_action());
+      stage_write(first, BANK_ENTRIES - 1 - row, random_action());
+      write_step();
+      step(1'b1, 1'b1, entry_of(second, row));
+      step(1'b1, 1'b1, entry_of(first, row));
+      step(1'b1, 1'b1, entry_of(first, BANK_ENTRIES - 1 - row));
     end
 
     // random lookups and write slots, reset once in mid-traffic
@@ -153,22 +210,28 @@ module tb_action_fetch;
       int unsigned kind;
       kind = $urandom_range(15, 0);
       if (kind == 0) begin
-        step(1'b0, 1'b0, 0, 1'b1, $urandom_range(NUM_ENTRIES - 1, 0), random_action());
+        random_slot();
       end else if (kind == 1) begin
-        step(1'b1, 1'b1, 32'(last_written), 1'b0, 0, '0);
+        step(1'b1, 1'b1, 32'(last_written));
       end else if (kind < 13) begin
-        step(1'b1, kind < 10, $urandom_range(NUM_ENTRIES - 1, 0), 1'b0, 0, '0);
+        step(1'b1, kind < 10, $urandom_range(NUM_ENTRIES - 1, 0));
       end else begin
-        step(1'b0, 1'b0, 0, 1'b0, 0, '0);
+        step(1'b0, 1'b0, 0);
       end
       if (index == RandomCycles / 2) apply_reset();
     end
-    repeat (FetchLatency + 1) step(1'b0, 1'b0, 0, 1'b0, 0, '0);
+    repeat (FetchLatency + 1) step(1'b0, 1'b0, 0);
 
     if (results_checked < RandomCycles / 2 || hits_checked < RandomCycles / 3) begin
       $fatal(1, "too few results checked: %0d results, %0d hits", results_checked, hits_checked);
     end
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (part_hits[bank] < RandomCycles / (4 * NUM_BANKS)) begin
+        $fatal(1, "only %0d hits checked in part %0d", part_hits[bank], bank);
+      end
+    end
     $display("%0d results checked, %0d of them hits", results_checked, hits_checked);
+    $display("%0d write slots, %0d of them in every part", slot_writes, full_slots);
     $display("PASS action_fetch");
     $finish;
   end

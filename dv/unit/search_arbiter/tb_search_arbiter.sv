@@ -17,7 +17,7 @@ module tb_search_arbiter;
   lookup_t lookup;
   logic write_valid;
   logic write_ready;
-  entry_write_t write;
+  slot_marker_t write;
   logic commit_valid;
   logic commit_ready;
   commit_t commit;
@@ -26,7 +26,7 @@ module tb_search_arbiter;
   logic slot_lookup_valid;
   lookup_t slot_lookup;
   logic slot_write_valid;
-  entry_write_t slot_write;
+  slot_marker_t slot_write;
   logic slot_commit_valid;
   commit_t slot_commit;
   logic lookup_accepted;
@@ -78,7 +78,7 @@ module tb_search_arbiter;
   lookup_t lookup_payload;
   int writes_pending;
   bit write_offered;
-  entry_write_t write_payload;
+  slot_marker_t write_payload;
   int write_wait;
   bit commit_offered;
   commit_t commit_payload;
@@ -94,7 +94,7 @@ module tb_search_arbiter;
   bit expect_lookup_valid;
   lookup_t expect_lookup;
   bit expect_write_valid;
-  entry_write_t expect_write;
+  slot_marker_t expect_write;
   bit expect_commit_valid;
   commit_t expect_commit;
 
@@ -109,6 +109,8 @@ module tb_search_arbiter;
   int phase_limited_cycles;
   int total_lookups;
   int total_writes;
+  int full_writes;
+  int single_writes;
   int total_commits;
   int shared_commit_slots;
   int held_commit_cycles;
@@ -137,12 +139,17 @@ module tb_search_arbiter;
     return value;
   endfunction
 
-  function automatic entry_write_t new_write();
-    entry_write_t value;
-    for (int word = 0; word < $bits(entry_write_t) / 32 + 1; word++) begin
-      value = (value << 32) | $bits(entry_write_t)'(draw());
-    end
-    value.index = ENTRY_W'(write_seq);
+  // slot markers alternate between the two sets, so a stale payload never matches, and name a
+  // run of one to NUM_BANKS banks from a random first bank
+  function automatic slot_marker_t new_write();
+    slot_marker_t value;
+    int first;
+    int count;
+    first = int'(draw() % NUM_BANKS);
+    count = 1 + int'(draw() % (NUM_BANKS - first));
+    value.set = write_seq[0];
+    value.banks = '0;
+    for (int bank = first; bank < first + count; bank++) value.banks[bank] = 1'b1;
     write_seq++;
     return value;
   endfunction
@@ -210,8 +217,8 @@ module tb_search_arbiter;
              expect_write_valid);
     end
     if (expect_write_valid && slot_write !== expect_write) begin
-      $fatal(1, "cycle %0d: slot write index %0d, expected %0d", cycle, slot_write.index,
-             expect_write.index);
+      $fatal(1, "cycle %0d: slot write set %0d banks %b, expected set %0d banks %b", cycle,
+             slot_write.set, slot_write.banks, expect_write.set, expect_write.banks);
     end
     if (slot_commit_valid !== expect_commit_valid) begin
       $fatal(1, "cycle %0d: slot commit valid %b, expected %b", cycle, slot_commit_valid,
@@ -344,6 +351,8 @@ module tb_search_arbiter;
         $fatal(1, "cycle %0d: write slots %0d cycles apart", cycle, cycle - last_write);
       end
       last_write = cycle;
+      if (write_payload.banks == '1) full_writes++;
+      if ($onehot(write_payload.banks)) single_writes++;
       writes_pending--;
       write_offered = 1'b0;
       phase_writes++;
@@ -423,6 +432,8 @@ module tb_search_arbiter;
     write_payload = new_write();
     total_lookups = 0;
     total_writes = 0;
+    full_writes = 0;
+    single_writes = 0;
     total_commits = 0;
     shared_commit_slots = 0;
     resets = 0;
@@ -519,10 +530,15 @@ module tb_search_arbiter;
     run(50);
 
     if (shared_commit_slots == 0) $fatal(1, "no commit shared a slot with a lookup or write");
+    if (full_writes == 0 || single_writes == 0) begin
+      $fatal(1, "%0d slots of every bank and %0d of one bank", full_writes, single_writes);
+    end
     $display(
         "search_arbiter: %0d lookups, %0d writes, %0d commits (%0d sharing a slot), %0d resets",
         total_lookups, total_writes, total_commits, shared_commit_slots, resets);
     $display("search_arbiter: %0d cycles with a commit change held", held_commit_cycles);
+    $display("search_arbiter: %0d slots of every bank, %0d of one bank", full_writes,
+             single_writes);
     $display("PASS search_arbiter");
     $finish;
   end
