@@ -5,6 +5,7 @@ from ila_model import cases
 from ila_model import device as dev
 from ila_model import encodings as enc
 from ila_model.casefile import CaseWriter, Tracker, clone, field_vector
+from ila_model.overlap_cases import sized
 
 
 def prefix_device(first=0, last=0, fields=((enc.MODE_PREFIX, 0), None, None), selects=None):
@@ -27,16 +28,21 @@ def layout(device, profile=0):
     return [(n, device.rules[n].base, device.rules[n].count) for n in device.order[profile]]
 
 
+def priority_walk(first, banks):
+    """Physical indices of a region in priority order, row by row across the banks."""
+    return [1024 * bank + row for row in range(1024) for bank in range(first, first + banks)]
+
+
 def brute_lookup(device, profile, fields):
     settings = device.profiles[profile]
     if not settings.enabled:
         return None
     key = settings.key(fields)
-    low, high = settings.region
+    low, _ = settings.region
     table = device.table()
-    for index in range(low, high + 1):
-        if index in table:
-            number, (value, care) = table[index]
+    for offset, index in enumerate(priority_walk(settings.first_bank, settings.banks)):
+        if low + offset in table:
+            number, (value, care) = table[low + offset]
             if (key ^ value) & care == 0:
                 return number, index
     return None
@@ -181,6 +187,116 @@ class Placement(unittest.TestCase):
         self.assertEqual([v for v, _ in other.steps], [0, 1, 1])
 
 
+def ceil(value, divisor):
+    return (value + divisor - 1) // divisor
+
+
+class InterleavedOrder(unittest.TestCase):
+    def test_mapping_against_priority_walk(self):
+        for banks in range(1, 9):
+            for first in range(0, 9 - banks):
+                walk = priority_walk(first, banks)
+                low = 1024 * first
+                self.assertEqual(len(set(walk)), 1024 * banks)
+                for offset, index in enumerate(walk):
+                    self.assertEqual(dev.physical(low + offset, first, banks), index, (first, banks, offset))
+                    self.assertEqual(dev.position_of(index, first, banks), low + offset, (first, banks, offset))
+                for start in range(0, 1024 * banks - banks + 1, 97):
+                    group = {walk[start + k] // 1024 for k in range(banks)}
+                    self.assertEqual(group, set(range(first, first + banks)))
+
+    def test_specification_examples(self):
+        self.assertEqual([dev.physical(p, 0, 8) for p in range(9)], [1024 * b for b in range(8)] + [1])
+        self.assertEqual([dev.physical(p, 2, 3) for p in range(2048, 2052)], [2048, 3072, 4096, 2049])
+        self.assertEqual(dev.physical(5120 + 700, 5, 1), 5120 + 700)
+
+    def test_result_entry_in_every_region_size(self):
+        for banks in range(1, 9):
+            first = 8 - banks if banks % 2 else 0
+            device = prefix_device(first, first + banks - 1)
+            low, high = device.profiles[0].region
+            # a rule at each edge of the region and one in the middle, each with its own key word
+            for number in (low, (low + high) // 2, high):
+                self.assertEqual(insert(device, number, 1, 30, tag=number & 0xFFFF).status, dev.ST_OK)
+            walk = priority_walk(first, banks)
+            for number in (low, (low + high) // 2, high):
+                rule = device.rules[number]
+                for value in range(1, 31):
+                    fields = field_vector({0: value, 1: number & 0xFFFF})
+                    hit, entry, _, action = dev.split_result(device.lookup(0, 0, fields, count=False))
+                    self.assertEqual((hit, action), (1, 0xA000 + number))
+                    self.assertEqual(entry, brute_lookup(device, 0, fields)[1])
+                    first = rule.first_position(rule.matching(device.profiles[0].key(fields)))
+                    self.assertEqual(entry, walk[first - low])
+            self.assertEqual(device.rules[low].base, low)
+            self.assertEqual(device.rules[high].end, high)
+
+    def test_insert_slots_and_writes(self):
+        for banks in range(1, 9):
+            device = prefix_device(0, banks - 1)
+            for count in sorted({1, banks, banks + 1, 2 * banks, 30}):
+                number = 20 * count
+                outcome = device.command(dev.insert_beats(0, number, [sized(count, count), (0, 0), (0, 0)], 1))
+                self.assertEqual(outcome.status, dev.ST_OK)
+                self.assertEqual((outcome.writes, outcome.slots, outcome.moves), (count, ceil(count, banks), 0))
+            self.assertEqual(device.command(dev.delete_beats(0, 40)).slots, 0)
+
+    def moved_layout(self, banks, blocks, new_count, new_number=15):
+        """Blocks (number, entries, base) placed by hand, then a new rule inserted between them."""
+        device = prefix_device(0, banks - 1)
+        for number, count, base in blocks:
+            self.assertEqual(device.command(dev.insert_beats(0, number, [sized(count, number), (0, 0), (0, 0)],
+                                                             number)).status, dev.ST_OK)
+        for number, count, base in blocks:
+            device.rules[number].base = base
+        outcome = device.command(dev.insert_beats(0, new_number, [sized(new_count, 3), (0, 0), (0, 0)], 1))
+        self.assertEqual(outcome.status, dev.ST_OK)
+        return device, outcome
+
+    def test_block_slots_below_and_above_its_size(self):
+        # a block of 20 entries at the region start moved by 7 copies 7 entries, by 25 all 20
+        for banks in range(1, 9):
+            for shortfall, writes in ((7, 7), (25, 20)):
+                device, outcome = self.moved_layout(banks, [(20, 20, 0)], shortfall)
+                self.assertEqual(layout(device), [(15, 0, shortfall), (20, shortfall, 20)], banks)
+                self.assertEqual(outcome.moves, writes)
+                self.assertEqual(outcome.writes, shortfall + writes)
+                self.assertEqual(outcome.slots, ceil(shortfall, banks) + ceil(writes, banks))
+
+    def test_split_cost_counts_slots(self):
+        # above the gap two blocks of one entry move by three, below it a block of eight moves by three
+        blocks = [(10, 8, 96), (20, 1, 104), (21, 1, 105)]
+        device, outcome = self.moved_layout(8, blocks, 3)
+        self.assertEqual(outcome.moves, 3)
+        self.assertEqual(layout(device)[:2], [(10, 93, 8), (15, 101, 3)])
+        self.assertEqual(outcome.slots, 1 + 1)
+        # in one bank the slots are the entry writes, and the upward split of two writes wins
+        device, outcome = self.moved_layout(1, blocks, 3)
+        self.assertEqual(outcome.moves, 2)
+        self.assertEqual(layout(device), [(10, 96, 8), (15, 104, 3), (20, 107, 1), (21, 108, 1)])
+        self.assertEqual(outcome.slots, 3 + 2)
+
+    def test_split_tie_goes_up(self):
+        # one slot either way in eight banks, though the upward split writes one entry and the downward three
+        blocks = [(10, 8, 96), (20, 1, 104)]
+        device, outcome = self.moved_layout(8, blocks, 3)
+        self.assertEqual(layout(device), [(10, 96, 8), (15, 104, 3), (20, 107, 1)])
+        self.assertEqual((outcome.moves, outcome.slots, outcome.writes), (1, 2, 4))
+        # blocks of seven on both sides of a rule of seven cost the same in every region size
+        blocks = [(10, 7, 100), (20, 7, 107)]
+        for banks in range(1, 9):
+            device, outcome = self.moved_layout(banks, blocks, 7)
+            self.assertEqual(layout(device), [(10, 100, 7), (15, 107, 7), (20, 114, 7)])
+            self.assertEqual((outcome.moves, outcome.slots), (7, 2 * ceil(7, banks)))
+
+    def test_downward_when_strictly_cheaper(self):
+        # up: rule 20 of 12 entries moves by 9 (two slots of eight); down: rule 10 of 8 moves by 9 (one slot)
+        blocks = [(10, 8, 96), (20, 12, 104)]
+        device, outcome = self.moved_layout(8, blocks, 9)
+        self.assertEqual(layout(device), [(10, 87, 8), (15, 95, 9), (20, 104, 12)])
+        self.assertEqual((outcome.moves, outcome.slots, outcome.writes), (8, 2 + 1, 17))
+
+
 # first token of the step function in each record that carries one
 STEP_START = {"exp": 1, "key": 4, "fkey": 6}
 
@@ -300,7 +416,7 @@ class RuleSemantics(unittest.TestCase):
                 else:
                     self.assertEqual((hit, action), (1, wanted), trial)
                     rule = device.rules[wanted]
-                    self.assertTrue(rule.base <= entry <= rule.end)
+                    self.assertTrue(rule.base <= dev.position_of(entry, 2, 4) <= rule.end)
         self.assertEqual(seen, {0, 1})
 
 

@@ -84,6 +84,10 @@ package ila_case_pkg;
     step_fn       step;
     int           count;
     string        name;
+    // write slots that the model gives for the window that this sync or reset closes
+    int           slots = -1;
+    // a reset waits this many cycles after the next write slot, when not negative
+    int           after_slot = -1;
   endclass
 
   // a focus key belongs to one command and its results are known from version first to last. Its
@@ -216,6 +220,7 @@ package ila_case_pkg;
       case_record last_lkp;
       case_record last_cmd;
       bit ended = 0;
+      int pending_slots = -1;
       bad = 0;
       lineno = 0;
       fd = $fopen(path, "r");
@@ -234,6 +239,7 @@ package ila_case_pkg;
         end
         r = new();
         r.line = lineno;
+        if (pending_slots >= 0 && !(tokens[0] inside {"sync", "reset"})) fail("slots record not followed by sync or reset");
         case (tokens[0])
           "cfg": begin
             if (tokens.size() != 5) fail("cfg takes four fields");
@@ -302,10 +308,22 @@ package ila_case_pkg;
             count_record(r, tokens, REC_STREAM);
             if (pool.num() == 0) fail("stream before any key");
           end
+          "slots": begin
+            if (tokens.size() != 2) fail("slots takes one field");
+            pending_slots = dec(tokens, 1);
+            if (pending_slots < 0) fail("slots needs a count of zero or more");
+            continue;
+          end
           "sync": r.kind = REC_SYNC;
           "idle": count_record(r, tokens, REC_IDLE);
           "reset": begin
-            count_record(r, tokens, REC_RESET);
+            if (tokens.size() != 2 && tokens.size() != 3) fail("reset takes one or two fields");
+            r.kind = REC_RESET;
+            r.count = dec(tokens, 1);
+            if (tokens.size() == 3) begin
+              r.after_slot = dec(tokens, 2);
+              if (r.after_slot < 0) fail("reset after a slot needs a delay of zero or more");
+            end
             if (r.count < 1) fail("reset needs at least one cycle");
           end
           "measure": begin
@@ -363,6 +381,11 @@ package ila_case_pkg;
           end
           default: fail($sformatf("unknown record '%s'", tokens[0]));
         endcase
+        if (r.kind inside {REC_SYNC, REC_RESET}) begin
+          if (pending_slots < 0) fail({tokens[0], " without its slots record"});
+          r.slots = pending_slots;
+          pending_slots = -1;
+        end
         records.push_back(r);
       end
       $fclose(fd);

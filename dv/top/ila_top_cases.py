@@ -1524,9 +1524,379 @@ HAZARD_CASES = {
     "hazard_chain_delete": case_chain_delete,
 }
 
+# write slots of up to one entry per bank, in regions of every size
+
+SEED_SLOT_FULL = 0x5EED0401
+SEED_SLOT_BLOCK = 0x5EED0402
+SEED_SLOT_WRAP = 0x5EED0403
+SEED_SLOT_EDGES = 0x5EED0404
+SEED_SLOT_RESET = 0x5EED0405
+SEED_SLOT_LARGEST = 0x5EED0406
+SEED_SLOT_SPACING = 0x5EED0407
+SEED_SLOT_REGIONS = 0x5EED0408
+
+
+def banks_of(regions, profile):
+    first, last = regions[profile]
+    return last - first + 1
+
+
+def bounds_of(regions, profile):
+    first, last = regions[profile]
+    return 1024 * first, 1024 * (last + 1) - 1
+
+
+def clear_profiles(s, regions):
+    """Every rule of the regions deleted and the profiles disabled, so that the next layout is taken."""
+    w = s.writer
+    for number in sorted(s.specs):
+        s.remove(s.specs[number].profile, number)
+    w.sync()
+    for profile in regions:
+        s.disable(profile)
+    w.sync()
+
+
+# a rule of b entries, a move of exactly b entries, and rules of 2b and b + 1 entries
+
+def case_slot_full(seed=SEED_SLOT_FULL):
+    s = HazardScenario("slots that write every bank of the region, in regions of every size from 1 to 8 banks", seed)
+    w = s.writer
+    layouts = ({0: (0, 4), 1: (5, 7)}, {0: (0, 7)}, {0: (0, 6), 1: (7, 7)}, {0: (0, 1), 1: (2, 7)})
+    for regions in layouts:
+        w.comment("regions %s" % ", ".join("profile %d of %d banks" % (p, banks_of(regions, p)) for p in regions))
+        s.layout(regions)
+        pairs = {}
+        for profile in regions:
+            low, _ = bounds_of(regions, profile)
+            # the rule two numbers up is raised to the end of the one below, so no position lies between them
+            below = Spec(profile, low + 300, shaped(12, profile))
+            above = Spec(profile, low + 302, shaped(40, profile + 1))
+            s.add(below)
+            s.add(above)
+            pairs[profile] = (below, above)
+        w.sync()
+        for profile in regions:
+            banks = banks_of(regions, profile)
+            low, high = bounds_of(regions, profile)
+            below, above = pairs[profile]
+            s.later_add(Spec(profile, low, shaped(banks, 1)))
+            s.later_add(Spec(profile, high, shaped(2 * banks, 2)))
+            s.later_add(Spec(profile, low + 100, shaped(banks + 1, 3)))
+            new = Spec(profile, low + 301, shaped(banks, 4), group=above.number)
+            outcome, twin = s.trial(new)
+            if moved_by(outcome, twin, above.number) != banks or outcome.moves != banks:
+                raise AssertionError("rule %d does not move rule %d by %d" % (new.number, above.number, banks))
+            s.later_add(new)
+            s.later_add(Spec(profile, low + 600, shaped(2 * banks, 5)))
+        s.run()
+        clear_profiles(s, regions)
+    return s
+
+
+# a block larger than the region's bank count moved up and down by less and by more than its size
+
+def watched_moves(s, watched, turns):
+    w = s.writer
+    profile = watched.profile
+    offset = watched.number - 500
+    for spec in (Spec(profile, offset + 400, shaped(120, 2)), watched, Spec(profile, offset + 990, shaped(400, 3)),
+                 Spec(profile, offset + 1023, shaped(30, 4))):
+        s.add(spec)
+    w.sync()
+
+    def gap(below, above):
+        rules = w.device.rules
+        return rules[offset + above].base - rules[offset + below].end - 1
+
+    def moved(outcome, distance):
+        old = outcome.moved.get(offset + 500)
+        if old is None or w.device.rules[offset + 500].base - old[0] != distance:
+            raise AssertionError("rule %d is not moved by %+d" % (offset + 500, distance))
+
+    for turn, distance in enumerate(turns):
+        w.comment("rule %d moved up by %d, then down by %d" % (offset + 500, distance, distance))
+        if turn == 2:
+            w.stall(400)
+        outcomes = []
+        filler = 0
+        while True:
+            try:
+                ranges = shaped(gap(400, 500) - filler + distance, turn)
+                break
+            except ValueError:
+                filler += 1
+        if filler:
+            outcomes.append(s.add(Spec(profile, offset + 410, shaped(filler, turn))))
+        outcomes.append(s.add(Spec(profile, offset + 450, ranges, group=offset + 500)))
+        moved(outcomes[-1], distance)
+        outcomes.append(s.remove(profile, offset + 450))
+        if filler:
+            outcomes.append(s.remove(profile, offset + 410))
+        filler = 0
+        while True:
+            try:
+                ranges = shaped(gap(500, 990) + distance, turn)
+                break
+            except ValueError:
+                filler += 1
+                s.add(Spec(profile, offset + 980 - filler, shaped(1, filler)))
+        outcomes.append(s.add(Spec(profile, offset + 700, ranges)))
+        moved(outcomes[-1], -distance)
+        outcomes.append(s.remove(profile, offset + 700))
+        for index in range(filler):
+            outcomes.append(s.remove(profile, offset + 979 - index))
+        s.stream_for(outcomes)
+        w.sync()
+    s.sweep(list(s.specs.values()))
+
+
+def case_slot_block_move(seed=SEED_SLOT_BLOCK):
+    s = HazardScenario("a block of 60 entries moved by 1 to 61 entries in regions of three and five banks", seed)
+    w = s.writer
+    regions = {0: (0, 2), 1: (3, 7)}
+    s.layout(regions)
+    # the watched blocks sit at the top of their region, so nothing is free above the block over them.
+    # Streams draw on every pool key, so the keys of both blocks are made before any command.
+    watched = [Spec(profile, bounds_of(regions, profile)[1] - 523, shaped(60, 1)) for profile in regions]
+    s.keys(watched)
+    for spec in watched:
+        banks = banks_of(regions, spec.profile)
+        watched_moves(s, spec, (1, banks - 1, banks, banks + 1, 59, 60, 61, 2 * banks + 1))
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+# move chains whose blocks start and end in the middle of a row of the region
+
+def case_slot_wrap(seed=SEED_SLOT_WRAP):
+    s = HazardScenario("move chains of blocks that wrap across the rows of regions of five and three banks", seed)
+    w = s.writer
+    rng = s.rng
+    regions = {0: (0, 4), 1: (5, 7)}
+    s.layout(regions)
+    for profile in regions:
+        low, high = bounds_of(regions, profile)
+        # blocks of 12 entries every 13 numbers leave one free position between neighbours
+        s.packed(profile, low + 40, low + 900, 13, 12, variant=profile)
+    w.sync()
+    for turn in range(4):
+        for profile in regions:
+            banks = banks_of(regions, profile)
+            low, _ = bounds_of(regions, profile)
+            present = sorted(n for n in s.specs if s.specs[n].profile == profile and n < low + 880)
+            start = rng.choice(present[2:-10])
+            size = rng.choice((5, 7, 9, 11)) + turn
+            new = Spec(profile, start + 1, shaped(size, turn), group=present[present.index(start) + 1])
+            outcome, _ = s.trial(new)
+            bases = {old[0] % banks for old in outcome.moved.values()}
+            if len(outcome.moved) < 3 or len(bases) < 2:
+                raise AssertionError("rule %d moves %d blocks at %d row offsets" % (
+                    new.number, len(outcome.moved), len(bases)))
+            w.comment("rule %d of %d entries moves %d blocks in a region of %d banks" % (
+                new.number, new.count, len(outcome.moved), banks))
+            s.later_add(new)
+            if turn % 2:
+                s.later_remove(profile, sorted(outcome.moved)[len(outcome.moved) // 2])
+        s.run(limit=3)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+# rules at both edges of adjacent regions, and inserts that pile blocks against the edges
+
+def edge_runs(s, regions, steps, size):
+    w = s.writer
+    for profile in regions:
+        low, high = bounds_of(regions, profile)
+        s.later_add(Spec(profile, low, shaped(size, 1)))
+        s.later_add(Spec(profile, high, shaped(size + 5, 2)))
+    s.run()
+    for step in range(steps):
+        for profile in regions:
+            low, high = bounds_of(regions, profile)
+            number = high - 1 - step if step % 2 == 0 else low + 1 + step
+            s.later_add(Spec(profile, number, shaped(size + step % 3, step)))
+        if step % 6 == 5:
+            s.run(limit=2)
+    if s.steps:
+        s.run(limit=2)
+    for profile in regions:
+        low, high = bounds_of(regions, profile)
+        rules = [w.device.rules[n] for n in w.device.order[profile]]
+        if rules[0].base != low or rules[-1].end != high:
+            raise AssertionError("profile %d does not reach both edges of its region" % profile)
+        w.comment("profile %d: %d entries from %d to %d" % (profile, sum(r.count for r in rules), low, high))
+
+
+def case_slot_edges(seed=SEED_SLOT_EDGES):
+    s = HazardScenario("rules at each edge of two adjacent regions of three banks, with chains against the edges", seed)
+    w = s.writer
+    regions = {0: (2, 4), 1: (5, 7), 2: (0, 1)}
+    s.layout(regions)
+    edge_runs(s, regions, 24, 12)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+def case_slot_regions(seed=SEED_SLOT_REGIONS):
+    s = HazardScenario("two profiles in adjacent regions of 1, 3, 5 and 7 banks, with inserts at every edge", seed)
+    w = s.writer
+    for regions in ({0: (0, 0), 1: (1, 3)}, {0: (0, 4), 1: (5, 7)}, {0: (0, 6), 1: (7, 7)}):
+        w.comment("regions %s" % ", ".join("profile %d of %d banks" % (p, banks_of(regions, p)) for p in regions))
+        s.layout(regions)
+        edge_runs(s, regions, 18, 20)
+        clear_profiles(s, regions)
+    return s
+
+
+# reset a few cycles after the first write slot of an insert, while slots are staged and in flight
+
+SLOT_RESET_DELAYS = (0, 1, 2, 3, 4, 5, 6, 7, 9, 12, 16, 17, 20, 33)
+
+
+def case_slot_reset(seed=SEED_SLOT_RESET):
+    s = HazardScenario("reset between the staging of a write slot and its firing, then the table empty", seed)
+    w = s.writer
+    regions = {0: (0, 3), 1: (4, 4)}
+    layout = [Spec(0, number, shaped(40, number)) for number in range(24, 4096, 120)]
+    layout += [Spec(1, number, shaped(20, number)) for number in range(4110, 5120, 100)]
+    s.layout(regions)
+    s.keys(layout[::3], limit=3)
+    for turn, delay in enumerate(SLOT_RESET_DELAYS):
+        chained = turn % 2 == 1
+        if turn:
+            s.layout(regions)
+        for spec in layout:
+            s.add(spec)
+        w.sync()
+        if chained:
+            # rule 2000 needs more than the free run between its neighbours, so its first slots are moves
+            new = Spec(0, 2000, shaped(150, turn), group=2064)
+        else:
+            new = Spec(1 if turn % 4 == 2 else 0, 4500 if turn % 4 == 2 else 3000, shaped(30, turn))
+        outcome = s.add(new)
+        w.comment("turn %d: reset %d cycles after the first slot of rule %d, which moves %d blocks" % (
+            turn, delay, new.number, len(outcome.moved)))
+        if chained != bool(outcome.moved):
+            raise AssertionError("rule %d moves %d blocks" % (new.number, len(outcome.moved)))
+        w.stream(8)
+        w.reset(1 + turn % 3, after_slot=delay)
+        s.specs = {}
+
+        w.comment("a transfer on every port in the first cycle out of reset")
+        w.cfg(prf(3, dev.PRF_BUDGET), 200 + turn)
+        w.rd(dev.REG_CMD_OK)
+        s.lookup(0, new.probes()[0])
+        s.add(Spec(0, 500, shaped(4, 1)), dev.ST_PROFILE)
+        w.sync()
+        for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES, prf(0, dev.PRF_CTRL)):
+            w.rd(address)
+        w.sync()
+
+        w.comment("same settings again, nothing of the old table matches and rules are placed as in an empty table")
+        s.layout(regions)
+        for spec in layout[::5] + [new]:
+            for words in spec.probes(2):
+                s.lookup(spec.profile, words)
+        w.sync()
+        outcome = s.add(new)
+        if outcome.moves:
+            raise AssertionError("rule %d moves entries in an empty table" % new.number)
+        s.add(Spec(new.profile, new.number + 1, shaped(17, turn)))
+        s.sweep(list(s.specs.values()))
+        for number in sorted(s.specs):
+            s.remove(s.specs[number].profile, number)
+        s.disable(0)
+        s.disable(1)
+        w.sync()
+    return s
+
+
+# the largest rule of the budget into a region whose free entries are exactly that many
+
+def case_slot_largest(seed=SEED_SLOT_LARGEST):
+    s = HazardScenario("a rule of the whole budget into a region with exactly that many free entries", seed)
+    w = s.writer
+    rng = s.rng
+    regions = {0: (0, 2), 1: (3, 3), 2: (4, 7)}
+    s.layout(regions)
+    budget = dev.BUDGET_RESET
+    for profile, middle in ((0, 1536), (1, 3600), (2, 6000)):
+        low, high = bounds_of(regions, profile)
+        size = high - low + 1
+        w.comment("profile %d: region of %d entries filled to %d, then rule %d of %d entries" % (
+            profile, size, size - budget, middle, budget))
+        numbers = iter(range(low + 5, high, 1 + (size - 10) // 400))
+        while w.device.free(profile) > budget:
+            count = min(w.device.free(profile) - budget, rng.choice(SOAK_SIZES[:13]))
+            number = next(numbers)
+            if number == middle:
+                number = next(numbers)
+            s.add(Spec(profile, number, shaped(count, number)))
+        w.sync()
+        s.later_add(Spec(profile, middle, shaped(budget, 1)))
+        s.later_add(Spec(profile, middle + 1, shaped(1, 2)), dev.ST_FULL)
+        s.later_add(Spec(profile, middle + 1, shaped(30, 2), group=middle), dev.ST_FULL)
+        s.run(limit=2)
+        if w.device.free(profile) != 0:
+            raise AssertionError("profile %d has %d free entries" % (profile, w.device.free(profile)))
+        w.comment("the rule moved to the region's first number, against the packed blocks")
+        s.later_remove(profile, middle)
+        s.later_add(Spec(profile, low, shaped(budget, 3)))
+        s.later_add(Spec(profile, low + 1, shaped(2, 4)), dev.ST_FULL)
+        s.run(limit=2)
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+# a rule of many entries inserted and deleted again and again, every entry looked up while it is written
+
+def case_slot_spacing(seed=SEED_SLOT_SPACING):
+    s = HazardScenario("back-to-back write slots of a rule of 900 entries, every entry looked up while written", seed)
+    w = s.writer
+    s.layout({0: (0, 7)})
+    s.add(Spec(0, 7000, shaped(30, 1)))
+    w.sync()
+    for turn, (number, size) in enumerate(((4000, 900), (1, 870), (8191, 841), (4001, 900))):
+        big = Spec(0, number, shaped(size, turn))
+        probes = big.probes()
+        w.comment("rule %d of %d entries in %d slots under %d lookups on its entries" % (
+            number, big.count, -(-big.count // 8), len(probes)))
+        for words in probes:
+            s.lookup(0, words)
+        s.add(big)
+        w.sync()
+        w.comment("every entry found once the rule is in, then the rule deleted under the same lookups")
+        s.sweep([big])
+        for words in probes[::3]:
+            s.lookup(0, words)
+        s.remove(0, number)
+        w.sync()
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
+SLOT_CASES = {
+    "slot_full": case_slot_full,
+    "slot_block_move": case_slot_block_move,
+    "slot_wrap": case_slot_wrap,
+    "slot_edges": case_slot_edges,
+    "slot_regions": case_slot_regions,
+    "slot_reset": case_slot_reset,
+    "slot_largest": case_slot_largest,
+    "slot_spacing": case_slot_spacing,
+}
+
 cases.CASES.update(overlap_cases.CASES)
 cases.CASES.update(CASES)
 cases.CASES.update(HAZARD_CASES)
+cases.CASES.update(SLOT_CASES)
 
 if __name__ == "__main__":
     sys.exit(main())

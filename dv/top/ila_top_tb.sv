@@ -183,6 +183,17 @@ module ila_top_tb;
   int            total_after_stall;
   int            latency_longest;
 
+  // write slots seen at the lookup port, against the model's count of each window
+  int            slot_count;
+  int            slot_hidden;
+  int            total_slots;
+  int            slot_windows_exact;
+  int            slot_windows_bounded;
+  int            slot_windows_cut;
+  int            slot_cycles[$];
+  int            spaced_pairs;
+  int            spaced_min;
+
   // churn stress totals
   int            total_misses;
   int            total_between;
@@ -546,6 +557,8 @@ module ila_top_tb;
   int  window_ok;
   int  window_refused;
   int  window_writes;
+  int  window_inserts;
+  int  window_slots;
   int  window_last_cpl;
   int  window_occ_min;
   int  window_occ_max;
@@ -678,9 +691,15 @@ module ila_top_tb;
         if (cmds_in_progress == 0)
           $fatal(1, "%s: lookup_tready low with %0d outstanding and no command in progress", where(0), outstanding.size());
         if (now - last_write_slot < WriteSpacing)
-          $fatal(1, "%s: entry write cycles %0d and %0d closer than %0d", where(0), last_write_slot, now, WriteSpacing);
+          $fatal(1, "%s: write slots in cycles %0d and %0d, closer than %0d", where(0), last_write_slot, now, WriteSpacing);
+        if (now - last_write_slot == WriteSpacing) spaced_pairs++;
         last_write_slot = now;
+        slot_cycles.push_back(now);
+        slot_count++;
+        if (measuring) window_slots++;
       end
+      // a slot in a cycle at the outstanding limit cannot be seen at the port
+      if (outstanding.size() >= OutstandingLimit) slot_hidden++;
 
       // result timing
       if (outstanding.size() != 0) begin
@@ -771,8 +790,10 @@ module ila_top_tb;
           window_last_cpl = now;
           if (cpl_tdata[7:4] == StatusOk) window_ok++;
           else window_refused++;
-          if (cpl_tdata[7:4] == StatusOk && cpl_tdata[3:0] == OpInsert)
+          if (cpl_tdata[7:4] == StatusOk && cpl_tdata[3:0] == OpInsert) begin
             window_writes += int'(cpl_tdata[47:32]) + int'(cpl_tdata[63:48]);
+            window_inserts++;
+          end
         end
       end
 
@@ -925,6 +946,8 @@ module ila_top_tb;
     window_ok = 0;
     window_refused = 0;
     window_writes = 0;
+    window_inserts = 0;
+    window_slots = 0;
     window_last_cpl = now;
     window_occ_min = occupancy;
     window_occ_max = occupancy;
@@ -952,6 +975,12 @@ module ila_top_tb;
                test_name);
       $display("measure entry_writes %0d, %0.1f cycles each (make test-%s)", window_writes,
                window_writes == 0 ? 0.0 : real'(span) / real'(window_writes), test_name);
+      $display("measure write_slots %0d, %0.1f cycles each (make test-%s)", window_slots,
+               window_slots == 0 ? 0.0 : real'(span) / real'(window_slots), test_name);
+      if (window_inserts != 0)
+        $display("measure per insert over %0d inserts: write slots %0.2f, entry writes %0.2f (make test-%s)",
+                 window_inserts, real'(window_slots) / real'(window_inserts),
+                 real'(window_writes) / real'(window_inserts), test_name);
       $display("measure occupancy min %0d mean %0.1f max %0d entries (make test-%s)", window_occ_min,
                window_cycles == 0 ? 0.0 : window_occ_sum / window_cycles, window_occ_max, test_name);
       if (rate < CommandRateTarget) missed = 1'b1;
@@ -961,6 +990,28 @@ module ila_top_tb;
       $display("measure %s missed a target (make test-%s)", name, test_name);
       targets_missed++;
     end
+  endfunction
+
+  // A window cut by a reset can have fewer slots than the model gives, and one with cycles at the
+  // outstanding limit can hide some, so those windows are checked against bounds.
+  function automatic void check_slots(case_record r, bit cut);
+    if (cut) begin
+      if (slot_count > r.slots)
+        $fatal(1, "%s: %0d write slots before the reset, the model gives at most %0d", where(r.line), slot_count, r.slots);
+      slot_windows_cut++;
+    end else if (slot_hidden == 0) begin
+      if (slot_count != r.slots)
+        $fatal(1, "%s: %0d write slots in the window, the model gives %0d", where(r.line), slot_count, r.slots);
+      slot_windows_exact++;
+    end else begin
+      if (slot_count > r.slots || slot_count + slot_hidden < r.slots)
+        $fatal(1, "%s: %0d write slots seen and %0d cycles at the outstanding limit, the model gives %0d", where(r.line),
+               slot_count, slot_hidden, r.slots);
+      slot_windows_bounded++;
+    end
+    total_slots += slot_count;
+    slot_count = 0;
+    slot_hidden = 0;
   endfunction
 
   function automatic void flush(int base);
@@ -1055,6 +1106,7 @@ module ila_top_tb;
     stress_check = $test$plusargs("stress");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
+    void'($value$plusargs("spaced_min=%d", spaced_min));
     void'($urandom(seed));
     if (!$value$plusargs("case=%s", path)) $fatal(1, "%s: no +case=<file>", test_name);
     cases = new();
@@ -1116,6 +1168,7 @@ module ila_top_tb;
         end
         REC_SYNC: begin
           wait_drained();
+          check_slots(r, 1'b0);
           if (after_reset && (!first_lookup || !first_cmd || axi_after_reset < 2 || !first_axi.together))
             $fatal(1, "%s: a reset record needs a lookup, a command, a write and a read after it", where(r.line));
           after_reset = 1'b0;
@@ -1130,11 +1183,27 @@ module ila_top_tb;
         end
         REC_IDLE: repeat (r.count) @(negedge clk);
         REC_RESET: begin
+          automatic int slots_before = slot_cycles.size();
           while (lookup_queue.size() != 0 || cmd_queue.size() != 0 || axi_queue.size() != 0 || in_reset)
             @(negedge clk);
           if (measuring) $fatal(1, "%s: reset inside a measurement", where(r.line));
+          // the reset lands a set number of cycles after the first write slot of the commands before it
+          if (r.after_slot >= 0) begin
+            automatic int waited = 0;
+            while (slot_cycles.size() == slots_before) begin
+              waited++;
+              if (waited > WatchdogCycles) $fatal(1, "%s: no write slot for the reset to follow", where(r.line));
+              @(negedge clk);
+            end
+            // a delay of zero asserts the reset in the cycle after the slot
+            if (now > slot_cycles[slots_before] + 1 + r.after_slot)
+              $fatal(1, "%s: write slot in cycle %0d, but the lookups before the reset ran to cycle %0d", where(r.line),
+                     slot_cycles[slots_before], now);
+            while (now < slot_cycles[slots_before] + 1 + r.after_slot) @(negedge clk);
+          end
           // the reset takes a version of its own, after the commands before it
           rst_ni = 1'b0;
+          check_slots(r, 1'b1);
           commands++;
           total_resets++;
           flush(commands);
@@ -1240,6 +1309,18 @@ module ila_top_tb;
              total_results, total_hits, total_open_windows, total_middles);
     $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
              total_completions, total_refused, total_registers, total_held, total_resets);
+    $display("checked %0d write slots: %0d windows exact, %0d bounded by cycles at the outstanding limit, %0d cut by a reset",
+             total_slots, slot_windows_exact, slot_windows_bounded, slot_windows_cut);
+    if (spaced_min > 0)
+      $display("measure write slots %0d cycles after the one before: %0d (at least %0d) (make test-%s)", WriteSpacing,
+               spaced_pairs, spaced_min, test_name);
+    else
+      $display("measure write slots %0d cycles after the one before: %0d (make test-%s)", WriteSpacing, spaced_pairs,
+               test_name);
+    if (spaced_pairs < spaced_min) begin
+      $display("write slots at the minimum spacing below the threshold (make test-%s)", test_name);
+      targets_missed++;
+    end
     if (total_live != 0) $display("checked %0d counter reads against the transfers before their cycle", total_live);
     if (profile_responses != 0)
       $display("checked %0d profile write responses, offered 2 to %0d cycles after the write, at most %0d allowed",

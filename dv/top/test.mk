@@ -119,6 +119,34 @@ TOP_ARGS_hazard_soak_s1 := +always_ready +cycle_limit=1200000
 TOP_ARGS_hazard_soak_s2 := +cycle_limit=1000000
 TOP_ARGS_hazard_soak_s3 := +always_ready +cycle_limit=2400000
 
+# write slots of one entry per bank: a full slot in every region size, a block moved by less and more than its
+# size, chains that wrap across rows, rules at the edges of adjacent regions, reset between a slot's staging and
+# its firing, the whole budget into the last free entries, and back-to-back slots under lookups on every entry
+SLOT_CASES := slot_full slot_block_move slot_wrap slot_edges slot_regions slot_reset slot_largest slot_spacing
+TOP_CASES += $(SLOT_CASES)
+TOP_TESTS += $(addprefix top_,$(SLOT_CASES))
+TESTS += $(addprefix top_,$(SLOT_CASES))
+$(foreach case,$(SLOT_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_top_cases.py))
+TOP_SEED_slot_full := 71
+TOP_SEED_slot_block_move := 72
+TOP_SEED_slot_wrap := 73
+TOP_SEED_slot_edges := 74
+TOP_SEED_slot_regions := 75
+TOP_SEED_slot_reset := 76
+TOP_SEED_slot_largest := 77
+TOP_SEED_slot_spacing := 78
+# each run has a cycle limit of about three times its length
+TOP_ARGS_slot_full := +always_ready +cycle_limit=25000
+TOP_ARGS_slot_block_move := +always_ready +cycle_limit=300000
+TOP_ARGS_slot_wrap := +always_ready +cycle_limit=90000
+TOP_ARGS_slot_edges := +always_ready +cycle_limit=45000
+TOP_ARGS_slot_regions := +always_ready +cycle_limit=110000
+TOP_ARGS_slot_reset := +always_ready +cycle_limit=450000
+TOP_ARGS_slot_largest := +always_ready +cycle_limit=600000
+# the four rules of 900, 870, 841 and 900 entries take 113, 109, 106 and 113 slots in eight banks, so 437 slots
+# follow the one before by exactly 16 cycles when the engine keeps up
+TOP_ARGS_slot_spacing := +always_ready +spaced_min=437 +cycle_limit=55000
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \
@@ -130,7 +158,7 @@ $(addprefix test-,$(TOP_TESTS)): test-top_%: $(TOP_SIM)
 	$(PYTHON) $(or $(TOP_GEN_$*),$(TOP_GEN)) $* -o $(TOP_DIR)/top_$*.case > $(TOP_DIR)/top_$*.rules
 	@$(TOP_SIM) +case=$(TOP_DIR)/top_$*.case +name=top_$* +seed=$(TOP_SEED_$*) $(TOP_ARGS_$*) \
 		+verilator+seed+$(TOP_SEED_$*) +verilator+rand+reset+2 > $(TOP_DIR)/top_$*.log 2>&1; \
-		status=$$?; grep -h '^rules where' $(TOP_DIR)/top_$*.case.counts; grep '^\(measure\|stress\)' $(TOP_DIR)/top_$*.log; \
+		status=$$?; grep -h '^\(rules where\|churn inserts\)' $(TOP_DIR)/top_$*.case.counts; grep '^\(measure\|stress\)' $(TOP_DIR)/top_$*.log; \
 		if [ $$status -ne 0 ] || ! grep -qx 'PASS top_$*' $(TOP_DIR)/top_$*.log; then \
 			tail -n 20 $(TOP_DIR)/top_$*.log; echo "FAIL top_$*"; exit 1; fi
 	@echo "PASS top_$*"

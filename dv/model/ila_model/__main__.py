@@ -15,7 +15,8 @@ def main(argv=None):
                                          "appended if omitted, - for standard output")
     parser.add_argument("--list", action="store_true", help="print the case names")
     parser.add_argument("--placement-cost", type=int, metavar="COMMANDS",
-                        help="run the churn workload in the model alone and print the entry writes per insert")
+                        help="run the churn workload in the model alone and print the write slots and entry "
+                             "writes per insert")
     args = parser.parse_args(argv)
 
     if args.placement_cost:

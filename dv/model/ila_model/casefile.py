@@ -137,6 +137,8 @@ class CaseWriter:
         self.lookups_known = True
         self.outcomes = []
         self.focus_keys = []
+        # the testbench counts the write slots of each window at the lookup port
+        self.slot_records = True
         self._open_window()
 
     def _open_window(self):
@@ -144,6 +146,7 @@ class CaseWriter:
         self.window_log = []
         self.window_lookups = []
         self.window_streams = 0
+        self.window_slots = 0
         self.snapshot = clone(self.device)
         self.busy = False
         self.registers = False
@@ -197,6 +200,7 @@ class CaseWriter:
         outcome = self.device.command(beats)
         self.version += 1
         self.outcomes.append(outcome)
+        self.window_slots += outcome.slots
         self.lines.append("cmd %d %s" % (len(beats), " ".join("%032x" % b for b in beats)))
         self.lines.append("cpl %032x" % outcome.beat)
         self.window_log.append(("cmd", beats))
@@ -324,8 +328,13 @@ class CaseWriter:
 
     # ordering
 
+    def _slots(self):
+        if self.slot_records:
+            self.lines.append("slots %d" % self.window_slots)
+
     def sync(self):
         self._settle()
+        self._slots()
         self.lines.append("sync")
         self._open_window()
 
@@ -356,11 +365,16 @@ class CaseWriter:
         """Completion port held not ready from here for a number of cycles."""
         self.lines.append("hold %d" % cycles)
 
-    def reset(self, cycles):
-        """Reset in mid traffic; the reset state is a version of its own."""
+    def reset(self, cycles, after_slot=None):
+        """Reset in mid traffic; the reset state is a version of its own.
+
+        With after_slot, the testbench asserts the reset that many cycles after the first write slot
+        of the commands before it.
+        """
         if self.focus_keys:
             raise ValueError("reset while focus keys are followed")
-        self.lines.append("reset %d" % cycles)
+        self._slots()
+        self.lines.append("reset %d" % cycles if after_slot is None else "reset %d %d" % (cycles, after_slot))
         self.device.reset()
         self.lookups_known = True
         self.version += 1

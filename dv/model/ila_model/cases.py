@@ -93,13 +93,13 @@ class Scenario:
         return self.writer.lkp(profile, self.tag, field_vector(words))
 
     def counts(self):
-        lines = ["rule entry counts (profile, rule, status, field strings, entries, moves)"]
+        lines = ["rule entry counts (profile, rule, status, field strings, entries, moves, entry writes, write slots)"]
         for profile, rule, ranges, outcome in self.inserts:
             beat = outcome.beat
             fields = [(beat >> (64 + 8 * f)) & 0xFF for f in range(3)]
-            lines.append("%d %5d %-9s %3d %3d %3d %5d %5d" % (
+            lines.append("%d %5d %-9s %3d %3d %3d %5d %5d %5d %4d" % (
                 profile, rule, dev.STATUS_NAMES[outcome.status], fields[0], fields[1], fields[2],
-                (beat >> 32) & 0xFFFF, (beat >> 48) & 0xFFFF))
+                (beat >> 32) & 0xFFFF, (beat >> 48) & 0xFFFF, outcome.writes, outcome.slots))
         return lines
 
 
@@ -956,16 +956,14 @@ def churn_report(s):
                 " ".join("%dx%d=%d" % (c[0], c[1], products[name]) for name, c in counts.items())))
     lines.append("rules where CGFE exceeds DIRPE or SRGE: %d" % worse)
     inserts = [o for _, _, o in s.churn["run"] if o.status == dev.ST_OK]
-    entries = sum((o.beat >> 32) & 0xFFFF for o in inserts)
-    moves = sum(o.moves for o in inserts)
     lines.append(placement_line(inserts))
     fill = [o for _, _, o in s.churn["fill"] if o.status == dev.ST_OK]
-    fill_writes = sum(((o.beat >> 32) & 0xFFFF) + o.moves for o in fill)
-    lines.append("fill inserts %d: rule entries %d, moves %d" % (
-        len(fill), sum((o.beat >> 32) & 0xFFFF for o in fill), sum(o.moves for o in fill)))
-    # one entry write per 16 cycles is the least the table can take
-    lines.append("entry writes need at least %d cycles for the fill and %d for the churn" % (
-        16 * fill_writes, 16 * (entries + moves)))
+    lines.append("fill inserts %d: rule entries %d, moves %d, write slots %d" % (
+        len(fill), sum((o.beat >> 32) & 0xFFFF for o in fill), sum(o.moves for o in fill),
+        sum(o.slots for o in fill)))
+    # one write slot per 16 cycles is the most the table can take
+    lines.append("write slots need at least %d cycles for the fill and %d for the churn" % (
+        16 * sum(o.slots for o in fill), 16 * sum(o.slots for o in inserts)))
     return lines, worse
 
 
@@ -974,12 +972,14 @@ def placement_line(inserts):
         return "no churn insert completed"
     entries = sum((o.beat >> 32) & 0xFFFF for o in inserts)
     moves = sum(o.moves for o in inserts)
-    return "churn inserts %d: entry writes per insert %.2f (rule entries %.2f, moves %.2f)" % (
-        len(inserts), (entries + moves) / len(inserts), entries / len(inserts), moves / len(inserts))
+    slots = sum(o.slots for o in inserts)
+    return ("churn inserts %d: write slots per insert %.2f, entry writes per insert %.2f "
+            "(rule entries %.2f, moves %.2f)" % (len(inserts), slots / len(inserts), (entries + moves) / len(inserts),
+                                                 entries / len(inserts), moves / len(inserts)))
 
 
 def placement_cost(commands, seed=None):
-    """Entry writes per insert of the churn workload, from the model alone."""
+    """Write slots and entry writes per insert of the churn workload, from the model alone."""
     params = churn_parameters()
     planner = Planner(dict(params, random_keys=0), params["seeds"][0] if seed is None else seed)
     planner.plan(commands)

@@ -95,6 +95,10 @@ class Profile:
         return self.first_bank * BANK_ENTRIES, (self.last_bank + 1) * BANK_ENTRIES - 1
 
     @property
+    def banks(self):
+        return self.last_bank - self.first_bank + 1
+
+    @property
     def budget(self):
         return self.registers[PRF_BUDGET]
 
@@ -150,6 +154,22 @@ class Profile:
         return key
 
 
+def physical(position, first_bank, banks):
+    """Physical index of a region position, the region starting at first_bank."""
+    offset = position - BANK_ENTRIES * first_bank
+    return BANK_ENTRIES * (first_bank + offset % banks) + offset // banks
+
+
+def position_of(index, first_bank, banks):
+    """Region position of a physical index, the inverse of physical()."""
+    bank, row = divmod(index, BANK_ENTRIES)
+    return BANK_ENTRIES * first_bank + banks * row + bank - first_bank
+
+
+def slots(writes, banks):
+    return -(-writes // banks)
+
+
 class Rule:
     def __init__(self, number, profile, entries, action, counts):
         self.number = number
@@ -159,6 +179,9 @@ class Rule:
         self.counts = counts
         self.base = 0
         self.rotation = 0
+        # region of the rule, set when it is placed
+        self.first_bank = 0
+        self.banks = 1
         # bounds of each enabled range field, None for a disabled one
         self.ranges = None
 
@@ -180,8 +203,11 @@ class Rule:
     def entry_at(self, offset):
         return self.entries[(offset + self.rotation) % len(self.entries)]
 
-    def first_hit(self, indices):
+    def first_position(self, indices):
         return self.base + min(self.position(index) for index in indices)
+
+    def first_hit(self, indices):
+        return physical(self.first_position(indices), self.first_bank, self.banks)
 
 
 def result_beat(hit, entry, tag, action):
@@ -232,6 +258,9 @@ class Outcome:
         self.deleted = None
         self.moved = {}
         self.moves = 0
+        # write slots and entry writes of an insert completed with OK
+        self.slots = 0
+        self.writes = 0
 
 
 class Device:
@@ -418,7 +447,15 @@ class Device:
         outcome = done(ST_OK, total, moves, counts)
         outcome.inserted = rule
         outcome.moved = moved
+        outcome.writes = total + moves
+        outcome.slots = slots(total, rule.banks) + sum(
+            slots(self.block_writes(number, old), rule.banks) for number, old in moved.items())
         return outcome
+
+    def block_writes(self, number, old):
+        """Entry writes of a block moved from old = (base, rotation) to where it is now."""
+        block = self.rules[number]
+        return min(abs(block.base - old[0]), block.count)
 
     def free(self, profile):
         low, high = self.profiles[profile].region
@@ -427,7 +464,11 @@ class Device:
 
     def place(self, profile, rule):
         """Insert placement with move chains; returns moved blocks and entry writes."""
-        region_low, region_high = self.profiles[profile].region
+        settings = self.profiles[profile]
+        region_low, region_high = settings.region
+        banks = settings.banks
+        rule.first_bank = settings.first_bank
+        rule.banks = banks
         order = self.order[profile]
         slot = bisect.bisect_left(order, rule.number)
         below = [self.rules[n] for n in order[:slot]]
@@ -463,10 +504,10 @@ class Device:
                     plan_down.append((block, distance))
                     preceding = below[index - 1].end + 1 if index > 0 else region_low
                     distance = max(0, distance - (block.base - preceding))
-                cost = sum(min(d, b.count) for b, d in plan_up + plan_down)
+                cost = sum(slots(min(d, b.count), banks) for b, d in plan_up + plan_down)
                 return cost, up, down, plan_up, plan_down
 
-            # upward split, or the downward one when it costs fewer writes
+            # upward split, or the downward one when it takes fewer write slots
             up = min(shortfall, free_above)
             best = chains(up, shortfall - up)
             if free_below >= shortfall:
@@ -521,7 +562,7 @@ class Device:
         return beat
 
     def table(self):
-        """Entry index to (rule, pattern) of every committed entry."""
+        """Position to (rule, pattern) of every committed entry."""
         out = {}
         for rule in self.rules.values():
             for offset in range(rule.count):
