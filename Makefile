@@ -23,7 +23,7 @@ all: lint test elab
 include $(wildcard dv/model/test.mk) $(sort $(wildcard dv/unit/*/test.mk)) $(wildcard dv/top/test.mk)
 
 # tests that fail today and are listed as known issues in the README
-KNOWN_FAILING := update_engine_rate
+KNOWN_FAILING :=
 TEST_JOBS ?= 4
 RESULTS = $(BUILD)/results
 

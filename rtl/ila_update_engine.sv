@@ -17,9 +17,11 @@ module ila_update_engine
     input  tern_t entry_i,
     input  logic  entry_last_i,
 
-    output logic         write_valid_o,
-    input  logic         write_ready_i,
-    output entry_write_t write_o,
+    output logic       load_valid_o,
+    input  logic       load_ready_i,
+    output slot_load_t load_o,
+    output logic       slot_valid_o,
+    input  logic       slot_ready_i,
 
     output logic    commit_valid_o,
     input  logic    commit_ready_i,
@@ -155,9 +157,11 @@ module ila_update_engine
       .entry_ready_o  (entry_ready_o),
       .entry_i        (entry_i),
       .entry_last_i   (entry_last_i),
-      .write_valid_o  (write_valid_o),
-      .write_ready_i  (write_ready_i),
-      .write_o        (write_o),
+      .load_valid_o   (load_valid_o),
+      .load_ready_i   (load_ready_i),
+      .load_o         (load_o),
+      .slot_valid_o   (slot_valid_o),
+      .slot_ready_i   (slot_ready_i),
       .commit_valid_o (stage_commit_valid),
       .commit_ready_i (commit_ready_i),
       .commit_o       (stage_commit),
@@ -285,20 +289,34 @@ module ila_update_engine
       .region_free_valid_o(region_free_valid)
   );
 
+`ifndef SYNTHESIS
+  function automatic logic inside_region(input logic [ENTRY_W-1:0] lo, input logic [ENTRY_W-1:0] hi,
+                                         input region_t region);
+    return SPAN_W'(lo) >= SPAN_W'(region.first_bank) * SPAN_W'(BANK_ENTRIES)
+        && SPAN_W'(hi) < (SPAN_W'(region.last_bank) + 1'b1) * SPAN_W'(BANK_ENTRIES) && lo <= hi;
+  endfunction
+`endif
+
   // checks
-  `ILA_ASSERT_KNOWN(a_write_ready_known, write_ready_i, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_load_ready_known, load_ready_i, clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_slot_ready_known, slot_ready_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_commit_ready_known, commit_ready_i, clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_cpl_ready_known, cpl_ready_i, clk_i, rst_ni)
-  `ILA_ASSERT_KNOWN(a_write_known, !write_valid_o || !$isunknown(write_o), clk_i, rst_ni)
+  `ILA_ASSERT_KNOWN(a_load_known, !load_valid_o || !$isunknown(load_o), clk_i, rst_ni)
   `ILA_ASSERT_KNOWN(a_commit_known, !commit_valid_o || !$isunknown(commit_o), clk_i, rst_ni)
-  `ILA_ASSERT_STABLE(a_write_stable, write_valid_o, write_ready_i, write_o, clk_i, rst_ni)
+  `ILA_ASSERT_STABLE(a_load_stable, load_valid_o, load_ready_i, load_o, clk_i, rst_ni)
+  `ILA_ASSERT(a_slot_held, slot_valid_o && !slot_ready_i |=> slot_valid_o, clk_i, rst_ni)
+  `ILA_ASSERT(a_no_load_in_slot, !(load_valid_o && slot_valid_o), clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_commit_stable, commit_valid_o, commit_ready_i, commit_o, clk_i, rst_ni)
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
 
   // command order in the stream
-  `ILA_ASSERT(a_write_at_head, write_valid_o |-> head_insert, clk_i, rst_ni)
+  `ILA_ASSERT(a_load_at_head, load_valid_o || slot_valid_o |-> head_insert, clk_i, rst_ni)
   `ILA_ASSERT(a_stage_commit_at_head, stage_commit_valid |-> head_insert, clk_i, rst_ni)
   `ILA_ASSERT(a_one_committer, !(stage_commit_valid && order_commit_valid), clk_i, rst_ni)
+  `ILA_ASSERT(a_commit_region,
+              commit_valid_o |-> commit_o.region.first_bank <= commit_o.region.last_bank, clk_i,
+              rst_ni)
   `ILA_ASSERT(a_entry_at_head, entry_ready_o |-> head_insert, clk_i, rst_ni)
 
   // table ownership

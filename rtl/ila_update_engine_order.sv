@@ -66,6 +66,7 @@ module ila_update_engine_order
   // head of the queue
   assign head_insert_o = !order_empty && (head.kind == ORDER_INSERT);
   assign commit_valid_o = !order_empty && (head.kind == ORDER_DELETE) && !cpl_full;
+  assign commit_o.region = head.region;
   assign commit_o.set = '0;
   assign commit_o.clr = head.clr;
   assign refuse_done = !order_empty && (head.kind == ORDER_REFUSE) && !cpl_full;
@@ -126,6 +127,10 @@ module ila_update_engine_order
   `ILA_ASSERT_STABLE(a_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `ILA_ASSERT(a_delete_range, commit_valid_o |-> head.clr.valid && head.clr.lo <= head.clr.hi,
               clk_i, rst_ni)
+  `ILA_ASSERT(
+      a_delete_in_region,
+      commit_valid_o |-> head.region.first_bank <= head.region.last_bank && BANK_SEL_W'(head.clr.lo[ENTRY_W-1:BANK_ADDR_W]) >= head.region.first_bank && BANK_SEL_W'(head.clr.hi[ENTRY_W-1:BANK_ADDR_W]) <= head.region.last_bank,
+      clk_i, rst_ni)
   `ILA_ASSERT(a_occupied_bounded, occupied_q <= (ENTRY_W + 1)'(NUM_ENTRIES), clk_i, rst_ni)
 
   `ILA_COVER(c_queue_full, order_full, clk_i, rst_ni)

@@ -17,6 +17,16 @@ package ila_update_engine_pkg;
   localparam int unsigned PE_W = (MAP_WORDS > WORD_BITS) ? MAP_WORDS : WORD_BITS;
   localparam int unsigned PE_SEL_W = $clog2(PE_W);
 
+  // entry mirror parts, consecutive positions in different parts
+  localparam int unsigned MIRROR_PARTS = 4;
+  localparam int unsigned MIRROR_PART_W = $clog2(MIRROR_PARTS);
+  localparam int unsigned MIRROR_DEPTH = NUM_ENTRIES / MIRROR_PARTS;
+  localparam int unsigned MIRROR_ADDR_W = $clog2(MIRROR_DEPTH);
+
+  // copies of a move read ahead of their loads, one per mirror part
+  localparam int unsigned COPY_AHEAD = MIRROR_PARTS;
+  localparam int unsigned COPY_AHEAD_W = $clog2(COPY_AHEAD + 1);
+
   typedef struct packed {
     logic [ENTRY_W-1:0] base;
     logic [SPAN_W-1:0]  count;
@@ -43,6 +53,7 @@ package ila_update_engine_pkg;
 
   typedef struct packed {
     order_kind_e  kind;
+    region_t      region;
     entry_range_t clr;
     cpl_t         cpl;
   } order_t;
@@ -86,8 +97,6 @@ package ila_update_engine_pkg;
     WS_BOOK,
     WS_SETTLE,
     WS_ENTRY,
-    WS_MIRROR,
-    WS_WRITE,
     WS_COMMIT
   } write_stage_e;
 
@@ -110,13 +119,30 @@ package ila_update_engine_pkg;
     MOVE_SHIFT,
     MOVE_SPAN,
     MOVE_SETUP,
-    MOVE_COPY_READ,
-    MOVE_COPY_WAIT_DATA,
-    MOVE_COPY_LOAD,
-    MOVE_COPY_MIRROR,
-    MOVE_COPY_WAIT,
+    MOVE_LOCATE,
+    MOVE_COPY,
     MOVE_COMMIT
   } move_state_e;
+
+  // banks of a region given as its position bounds
+  function automatic region_t span_region(input logic [SPAN_W-1:0] region_lo,
+                                          input logic [SPAN_W-1:0] region_end);
+    region_t region;
+    region.first_bank = BANK_SEL_W'(region_lo >> BANK_ADDR_W);
+    region.last_bank  = BANK_SEL_W'((region_end >> BANK_ADDR_W) - 1'b1);
+    return region;
+  endfunction
+
+  // bank inside the region of an offset whose row is known
+  function automatic logic [BANK_SEL_W-1:0] offset_column(input logic [SPAN_W-1:0] offset,
+                                                          input logic [QUOTIENT_W-1:0] row,
+                                                          input logic [BANK_COUNT_W-1:0] banks);
+    return BANK_SEL_W'(offset - SPAN_W'(row * QUOTIENT_W'(banks)));
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] bank_bit(input logic [BANK_SEL_W-1:0] bank);
+    return NUM_BANKS'(1) << bank;
+  endfunction
 
   // bit i is set when any bit below i is set, in log depth
   function automatic logic [PE_W-1:0] or_below(input logic [PE_W-1:0] bits);

@@ -54,6 +54,7 @@ module ila_update_engine_plan
   logic [RULE_W-1:0] prev_rule_q;
   logic [SPAN_W-1:0] region_lo_q;
   logic [SPAN_W-1:0] region_end_q;
+  logic [BANK_COUNT_W-1:0] banks_q;
   logic [SPAN_W-1:0] short_q;
 
   // fitting rule
@@ -89,7 +90,9 @@ module ila_update_engine_plan
   logic [Trackers-1:0] active_q;
   logic [Trackers-1:0][REACH_W-1:0] reach_q;
   logic [Trackers-1:0] moved_q;
-  logic [Trackers-1:0][SPAN_W-1:0] part_q;
+  logic [Trackers-1:0][SPAN_W-1:0] padded_q;
+  logic [Trackers-1:0] counted_q;
+  logic [Trackers-1:0][SPAN_W-1:0] slots_q;
   logic [Trackers-1:0][SPAN_W-1:0] cost_q;
   logic [Trackers-1:0][RULE_W-1:0] far_rule_q;
 
@@ -109,6 +112,7 @@ module ila_update_engine_plan
   logic step_up;
   logic walk_on;
   logic walk_end;
+  logic settled;
   logic gap_fits;
   logic [REACH_W-1:0] overflow;
   logic retry;
@@ -130,8 +134,9 @@ module ila_update_engine_plan
   // block past the end of its chain, which the stopped trackers ignore
   assign walk_on = (state_q == PLAN_WALK) && link_valid_q && !stopping_q && more_q
                    && (|active_q) && !early_q;
+  assign settled = !(|moved_q) && !(|counted_q);
   assign walk_end = (state_q == PLAN_WALK) && stopping_q && !read_valid_q && !data_valid_q
-                    && !link_valid_q && !block_valid_q;
+                    && !link_valid_q && !block_valid_q && settled;
 
   // the first pass of an upper chain that overruns the region end shows the free entries above
   assign overflow = reach_q[0] - reach_of(region_end_q);
@@ -242,6 +247,7 @@ module ila_update_engine_plan
       prev_rule_q <= '0;
       region_lo_q <= '0;
       region_end_q <= '0;
+      banks_q <= BANK_COUNT_W'(1);
       short_q <= '0;
       anchor_low_q <= 1'b0;
       anchor_q <= '0;
@@ -276,6 +282,7 @@ module ila_update_engine_plan
             prev_rule_q <= prev_rule_i;
             region_lo_q <= region_lo_i;
             region_end_q <= region_end_i;
+            banks_q <= BANK_COUNT_W'((region_end_i - region_lo_i) >> BANK_ADDR_W);
           end
         end
 
@@ -356,7 +363,9 @@ module ila_update_engine_plan
       active_q <= '0;
       reach_q <= '0;
       moved_q <= '0;
-      part_q <= '0;
+      padded_q <= '0;
+      counted_q <= '0;
+      slots_q <= '0;
       cost_q <= '0;
       far_rule_q <= '0;
     end else begin
@@ -365,9 +374,12 @@ module ila_update_engine_plan
       link_valid_q <= data_valid_q;
       block_valid_q <= data_valid_q;
       moved_q <= '0;
+      counted_q <= moved_q;
 
-      // early stop of the lower walk
-      early_q <= !walk_up_q && !active_q[0] && (cost_q[1] >= upward_cost);
+      // early stop of the lower walk. Wait for the upward split's last slots to be summed,
+      // because a lower chain compared with a partial upward cost could stop too soon.
+      early_q <= !walk_up_q && !active_q[0] && !moved_q[0] && !counted_q[0]
+                 && (cost_q[1] >= upward_cost);
 
       if (step) begin
         walk_up_q <= step_up;
@@ -418,10 +430,12 @@ module ila_update_engine_plan
         block_end_q   <= SPAN_W'(read_data_i.base) + read_data_i.count;
       end
 
+      // writes of a moved block plus b - 1, so that the slot quotient rounds up
       if (block_valid_q) begin
         for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
           moved_q[tracker] <= moves[tracker];
-          part_q[tracker]  <= whole[tracker] ? block_count_q : SPAN_W'(shift[tracker]);
+          padded_q[tracker] <= (whole[tracker] ? block_count_q : SPAN_W'(shift[tracker]))
+                               + SPAN_W'(banks_q) - 1'b1;
           if (moves[tracker]) begin
             reach_q[tracker] <= walk_up_q ? reach_q[tracker] + reach_of(
                 block_count_q
@@ -435,9 +449,16 @@ module ila_update_engine_plan
         end
       end
 
+      // slots of a block, the multiply alone in its stage
       for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
         if (moved_q[tracker]) begin
-          cost_q[tracker] <= cost_q[tracker] + part_q[tracker];
+          slots_q[tracker] <= SPAN_W'(bank_quotient(QUOTIENT_W'(padded_q[tracker]), banks_q));
+        end
+      end
+
+      for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+        if (counted_q[tracker]) begin
+          cost_q[tracker] <= cost_q[tracker] + slots_q[tracker];
         end
       end
     end
@@ -458,6 +479,10 @@ module ila_update_engine_plan
   `ILA_ASSERT(a_start_when_idle, start_i |-> state_q == PLAN_IDLE, clk_i, rst_ni)
   `ILA_ASSERT(a_count_positive, start_i |-> count_i != '0, clk_i, rst_ni)
   `ILA_ASSERT(a_gap_ordered, start_i |-> gap_lo_i <= gap_end_i, clk_i, rst_ni)
+  `ILA_ASSERT(
+      a_region_whole_banks,
+      start_i |-> region_lo_i < region_end_i && region_end_i <= SPAN_W'(NUM_ENTRIES) && region_lo_i[BANK_ADDR_W-1:0] == '0 && region_end_i[BANK_ADDR_W-1:0] == '0,
+      clk_i, rst_ni)
   `ILA_ASSERT(a_step_spaced, step |-> !read_valid_q && !data_valid_q, clk_i, rst_ni)
   `ILA_ASSERT(a_link_known, link_valid_q |-> !$isunknown(more_q), clk_i, rst_ni)
   `ILA_ASSERT(a_pass_fits, state_q == PLAN_UP_END && second_pass_q |-> !retry, clk_i, rst_ni)
@@ -473,10 +498,31 @@ module ila_update_engine_plan
   // walk results
   `ILA_ASSERT(a_data_after_read, data_valid_q |-> $past(read_valid_q), clk_i, rst_ni)
   `ILA_ASSERT(a_ran_out_at_end, $rose(ran_out_q) |-> $past(walk_end), clk_i, rst_ni)
+  `ILA_ASSERT(a_settled_at_end, state_q inside {PLAN_UP_END, PLAN_DOWN_END} |-> settled, clk_i,
+              rst_ni)
+  `ILA_ASSERT(a_early_costlier,
+              state_q == PLAN_DOWN_END && stopped_early_q |-> cost_q[1] >= upward_cost, clk_i,
+              rst_ni)
   `ILA_ASSERT(a_early_at_stop, $rose(stopped_early_q) |-> $past
                                ((state_q == PLAN_WALK) && link_valid_q && !walk_on), clk_i, rst_ni)
 
+  // slots of a block, ceil(writes / banks)
+  for (genvar tracker = 0; tracker < Trackers; tracker++) begin : g_slot_checks
+    `ILA_ASSERT(a_slots_rounded,
+                counted_q[tracker] |-> 32'(slots_q[tracker]) * 32'(banks_q) <= 32'(padded_q[tracker])
+                && 32'(slots_q[tracker] + 1'b1) * 32'(banks_q) > 32'(padded_q[tracker]),
+                clk_i, rst_ni)
+    `ILA_ASSERT(a_slots_positive, counted_q[tracker] |-> slots_q[tracker] != '0, clk_i, rst_ni)
+  end
+
   `ILA_COVER(c_downward, done_q && downward_q, clk_i, rst_ni)
+  `ILA_COVER(
+      c_block_in_one_slot,
+      counted_q[0] && banks_q != BANK_COUNT_W'(1) && slots_q[0] == SPAN_W'(1) && padded_q[0] > SPAN_W'(banks_q),
+      clk_i, rst_ni)
+  `ILA_COVER(c_block_over_slots,
+             counted_q[0] && banks_q != BANK_COUNT_W'(1) && slots_q[0] > SPAN_W'(1), clk_i, rst_ni)
+  `ILA_COVER(c_lower_block_slots, counted_q[1] && banks_q != BANK_COUNT_W'(1), clk_i, rst_ni)
   `ILA_COVER(c_second_pass, state_q == PLAN_UP_END && retry && !second_pass_q, clk_i, rst_ni)
   `ILA_COVER(c_early_stop, walk_end && early_q, clk_i, rst_ni)
   `ILA_COVER(c_clamp_low, state_q == PLAN_FIT && anchor_low_q, clk_i, rst_ni)

@@ -91,6 +91,7 @@ module ila_update_engine_plan_stage
   logic [RULE_W-1:0] plan_read_rule;
 
   logic header_take;
+  region_t header_region;
   logic refuse_now;
   logic table_start;
   logic exact;
@@ -112,12 +113,13 @@ module ila_update_engine_plan_stage
     return cpl;
   endfunction
 
-  function automatic order_t make_order(input order_kind_e kind, input entry_range_t clr,
-                                        input cpl_t cpl);
+  function automatic order_t make_order(input order_kind_e kind, input region_t region,
+                                        input entry_range_t clr, input cpl_t cpl);
     order_t order;
     order.kind = kind;
-    order.clr  = clr;
-    order.cpl  = cpl;
+    order.region = region;
+    order.clr = clr;
+    order.cpl = cpl;
     return order;
   endfunction
 
@@ -130,6 +132,7 @@ module ila_update_engine_plan_stage
   assign exact = search_found_i && (search_index_i == header_q.rule);
   assign full = COUNT_W'(region_free_i) < header_q.entries;
   assign header_take = hdr_valid_i && hdr_ready_o;
+  assign header_region = '{first_bank: header_q.first_bank, last_bank: header_q.last_bank};
 
   always_comb begin
     state_d = state_q;
@@ -138,6 +141,7 @@ module ila_update_engine_plan_stage
     order_push_o = 1'b0;
     order_o = make_order(
       ORDER_REFUSE,
+      header_region,
       '0,
       make_cpl(
         header_q.raw_opcode, header_q.profile, header_q.rule, refuse_q, '0, '0)
@@ -160,6 +164,7 @@ module ila_update_engine_plan_stage
           order_push_o = 1'b1;
           order_o = make_order(
             ORDER_REFUSE,
+            '{first_bank: hdr_i.first_bank, last_bank: hdr_i.last_bank},
             '0,
             make_cpl(
               hdr_i.raw_opcode,
@@ -226,6 +231,7 @@ module ila_update_engine_plan_stage
         if (refuse_q != ST_NOT_FOUND) begin
           order_o = make_order(
             ORDER_REFUSE,
+            header_region,
             '0,
             make_cpl(
               header_q.raw_opcode,
@@ -253,6 +259,7 @@ module ila_update_engine_plan_stage
         order_push_o = 1'b1;
         order_o = make_order(
           ORDER_INSERT,
+          header_region,
           '0,
           make_cpl(
             header_q.raw_opcode,
@@ -287,6 +294,7 @@ module ila_update_engine_plan_stage
         order_push_o = 1'b1;
         order_o = make_order(
           ORDER_DELETE,
+          header_region,
           delete_range_q,
           make_cpl(
             header_q.raw_opcode,
@@ -472,6 +480,9 @@ module ila_update_engine_plan_stage
 
   // order queue and bookkeeping
   `ILA_ASSERT(a_push_room, order_push_o |-> order_room_i, clk_i, rst_ni)
+  `ILA_ASSERT(a_order_region,
+              order_push_o && order_o.kind != ORDER_REFUSE |-> order_o.region == span_region(
+              region_lo_q, region_end_q), clk_i, rst_ni)
   `ILA_ASSERT(a_one_open_insert, state_q == PS_HANDOFF |-> !insert_open_q, clk_i, rst_ni)
   `ILA_ASSERT(a_closed_before_table,
               state_q != PS_IDLE && state_q != PS_HANDOFF |-> !insert_open_q, clk_i, rst_ni)

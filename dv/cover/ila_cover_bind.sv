@@ -13,6 +13,7 @@ bind ila_search_arbiter ila_cover_file u_cover_file ();
 bind ila_tcam_bank ila_cover_file u_cover_file ();
 bind ila_top ila_cover_file u_cover_file ();
 bind ila_update_engine ila_cover_file u_cover_file ();
+bind ila_write_slots ila_cover_file u_cover_file ();
 
 // cover points of the test plan
 bind ila_key_builder ila_key_builder_cover u_key_builder_cover (
@@ -60,6 +61,8 @@ bind ila_search_arbiter ila_search_arbiter_cover u_search_arbiter_cover (
     .lookup_ready_i     (lookup_ready_o),
     .write_valid_i      (write_valid_i),
     .write_ready_i      (write_ready_o),
+    .write_full_i       (write_i.banks == '1),
+    .write_single_i     ($onehot(write_i.banks)),
     .commit_valid_i     (commit_valid_i),
     .below_limit_i      (below_limit_q),
     .slot_lookup_valid_i(slot_lookup_valid_o),
@@ -101,7 +104,8 @@ bind ila_reg_block ila_reg_block_cover u_reg_block_cover (
 );
 
 bind ila_update_engine_move ila_update_engine_move_cover #(
-    .SpanW($bits(block_new_q))
+    .SpanW ($bits(block_new_q)),
+    .BanksW($bits(banks_i))
 ) u_move_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -115,7 +119,12 @@ bind ila_update_engine_move ila_update_engine_move_cover #(
     .block_new_i   (block_new_q),
     .block_count_i (block_count_q),
     .region_lo_i   (region_lo_i),
-    .region_end_i  (region_end_i)
+    .region_end_i  (region_end_i),
+    .block_shift_i (block_shift_q),
+    .banks_i       (banks_i),
+    .slot_fire_i   (slot_valid_o && slot_ready_i),
+    .slot_size_i   (slot_size_q),
+    .copy_wrap_i   (copy_go && last_column && copies_left_q > 1 && banks_i > 1)
 );
 
 bind ila_top ila_top_cover u_top_cover (

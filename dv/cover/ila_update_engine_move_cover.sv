@@ -1,19 +1,25 @@
 module ila_update_engine_move_cover #(
-    parameter int unsigned SpanW = 14
+    parameter int unsigned SpanW  = 14,
+    parameter int unsigned BanksW = 4
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             start_i,
-    input logic             up_i,
-    input logic             down_i,
-    input logic             done_i,
-    input logic             commit_fire_i,
-    input logic             block_placed_i,
-    input logic             chain_up_i,
-    input logic [SpanW-1:0] block_new_i,
-    input logic [SpanW-1:0] block_count_i,
-    input logic [SpanW-1:0] region_lo_i,
-    input logic [SpanW-1:0] region_end_i
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              start_i,
+    input logic              up_i,
+    input logic              down_i,
+    input logic              done_i,
+    input logic              commit_fire_i,
+    input logic              block_placed_i,
+    input logic              chain_up_i,
+    input logic [ SpanW-1:0] block_new_i,
+    input logic [ SpanW-1:0] block_count_i,
+    input logic [ SpanW-1:0] region_lo_i,
+    input logic [ SpanW-1:0] region_end_i,
+    input logic [ SpanW-1:0] block_shift_i,
+    input logic [BanksW-1:0] banks_i,
+    input logic              slot_fire_i,
+    input logic [BanksW-1:0] slot_size_i,
+    input logic              copy_wrap_i
 );
 
   localparam int unsigned LongChain = 8;
@@ -71,5 +77,20 @@ module ila_update_engine_move_cover #(
   chain_to_region_start :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       block_placed_i && !chain_up_i && block_new_i == region_lo_i);
+
+  // slots of moved copies
+  full_move_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_fire_i && banks_i > 1 && slot_size_i == banks_i);
+  wide_block_moved_less :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      block_placed_i && banks_i > 1 && block_count_i > SpanW'(banks_i)
+      && block_shift_i < block_count_i);
+  wide_block_moved_more :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      block_placed_i && banks_i > 1 && block_count_i > SpanW'(banks_i)
+      && block_shift_i > block_count_i);
+  copies_wrap_banks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_wrap_i);
 
 endmodule

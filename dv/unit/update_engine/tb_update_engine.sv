@@ -9,21 +9,32 @@ module tb_update_engine;
   localparam int unsigned CHURN_FILL = 6144;
   localparam int unsigned CYCLE_TARGET = 450;
   localparam int FREE = -1;
+  // a granted set is free again once its marker has passed the action stage
+  localparam int unsigned FIRE_DELAY = KEY_STAGES + ACTION_STAGES + 1;
 
   typedef struct {
     entry_range_t set;
     entry_range_t clr;
-    int           writes;
+    int           first_bank;
+    int           last_bank;
+    int           slots;
     bit           last;
     int           serial;
     int           command;
+    int           id;
   } exp_commit_t;
 
+  // one write slot of a block, its positions consecutive from the lowest
   typedef struct {
-    int index;
-    int serial;
-    int part;
-  } exp_write_t;
+    int commit_id;
+    int command;
+    int first_bank;
+    int banks;
+    int count;
+    int position[NUM_BANKS];
+    int serial[NUM_BANKS];
+    int part[NUM_BANKS];
+  } exp_slot_t;
 
   typedef struct {
     int serial;
@@ -52,9 +63,11 @@ module tb_update_engine;
   tern_t entry = '0;
   logic entry_last = 1'b0;
   logic hdr_accept;
-  logic write_valid;
-  logic write_ready = 1'b0;
-  entry_write_t write_data;
+  logic load_valid;
+  logic load_ready;
+  slot_load_t load_data;
+  logic slot_valid;
+  logic slot_ready;
   logic commit_valid;
   logic commit_ready = 1'b0;
   commit_t commit_data;
@@ -77,9 +90,11 @@ module tb_update_engine;
       .entry_ready_o  (entry_ready),
       .entry_i        (entry),
       .entry_last_i   (entry_last),
-      .write_valid_o  (write_valid),
-      .write_ready_i  (write_ready),
-      .write_o        (write_data),
+      .load_valid_o   (load_valid),
+      .load_ready_i   (load_ready),
+      .load_o         (load_data),
+      .slot_valid_o   (slot_valid),
+      .slot_ready_i   (slot_ready),
       .commit_valid_o (commit_valid),
       .commit_ready_i (commit_ready),
       .commit_o       (commit_data),
@@ -131,21 +146,37 @@ module tb_update_engine;
   exp_commit_t exp_commits[$];
   int exp_cpl_command[$];
   bit exp_cpl_commits[$];
-  exp_write_t exp_writes[$];
+  exp_slot_t exp_slots[$];
   cpl_t exp_cpls[$];
   rule_feed_t feed[$];
+  int commit_serial = 0;
 
-  // shadow of the TCAM as the arbiter would apply it
+  // shadow of the TCAM by physical index, as the write slots and commit changes reach it
   bit shadow_valid[NUM_ENTRIES];
   tern_t shadow_pattern[NUM_ENTRIES];
   logic [ACTION_W-1:0] shadow_action[NUM_ENTRIES];
-  entry_write_t seen_writes[$];
+
+  // region of each bank, for the position of a physical entry
+  int bank_first[NUM_BANKS];
+  int bank_banks[NUM_BANKS];
 
   // run statistics
   longint unsigned cycle = 0;
   longint unsigned last_progress = 0;
   int commands_done = 0;
   int write_count = 0;
+  int slot_count = 0;
+  int full_slots[NUM_BANKS+1];
+  int wrapped_blocks = 0;
+  int block_slots_max = 0;
+  int move_slots_seen = 0;
+  int loads_since_commit = 0;
+
+  // blocks moved and slots planned by the latest insert
+  int moved_distance[$];
+  int moved_size[$];
+  int moved_writes[$];
+  int last_slots = 0;
   int checks_done = 0;
   int chains_up = 0;
   int chains_down = 0;
@@ -171,6 +202,40 @@ module tb_update_engine;
   function automatic void fail(input string text);
     $display("FAIL update_engine cycle %0d, last command %s: %s", cycle, last_command, text);
     $fatal(1, text);
+  endfunction
+
+  // position of a region to its physical index, row q / b of bank f + q % b
+  function automatic int physical(input int position, input int first_bank, input int banks);
+    int offset = position - first_bank * BANK_ENTRIES;
+    return (first_bank + offset % banks) * BANK_ENTRIES + offset / banks;
+  endfunction
+
+  function automatic int physical_of(input int position);
+    int bank = position / BANK_ENTRIES;
+    return physical(position, bank_first[bank], bank_banks[bank]);
+  endfunction
+
+  // a region takes over its banks only while every region it overlaps is empty
+  function automatic void use_region(input int first_bank, input int last_bank);
+    int banks = last_bank - first_bank + 1;
+    for (int bank = first_bank; bank <= last_bank; bank++) begin
+      if (bank_first[bank] != first_bank || bank_banks[bank] != banks) begin
+        int old_first = bank_first[bank];
+        int old_banks = bank_banks[bank];
+        for (int index = old_first * BANK_ENTRIES; index < (old_first + old_banks) * BANK_ENTRIES;
+             index++) begin
+          if (cell_serial[index] != FREE) fail("testbench moves a region that holds rules");
+        end
+        for (int other = old_first; other < old_first + old_banks; other++) begin
+          bank_first[other] = other;
+          bank_banks[other] = 1;
+        end
+      end
+    end
+    for (int bank = first_bank; bank <= last_bank; bank++) begin
+      bank_first[bank] = first_bank;
+      bank_banks[bank] = banks;
+    end
   endfunction
 
   function automatic int region_free(input int first_bank, input int last_bank, input int from,
@@ -214,8 +279,36 @@ module tb_update_engine;
     return range;
   endfunction
 
+  // writes of one commit change, b at a time from the lowest target position
+  function automatic void push_slots(input int commit_id, input int first_bank, input int banks,
+                                     input int target[$], input int serial[$], input int part[$]);
+    exp_slot_t slot;
+    for (int item = 0; item < target.size(); item++) begin
+      if (item % banks == 0) begin
+        slot = '{default: 0};
+        slot.commit_id = commit_id;
+        slot.command = command_number;
+        slot.first_bank = first_bank;
+        slot.banks = banks;
+      end
+      if (item > 0 && target[item] != target[item-1] + 1) begin
+        fail("reference writes a block in pieces");
+      end
+      slot.position[slot.count] = target[item];
+      slot.serial[slot.count] = serial[item];
+      slot.part[slot.count] = part[item];
+      slot.count++;
+      if (slot.count == banks || item == target.size() - 1) exp_slots.push_back(slot);
+    end
+  endfunction
+
+  function automatic int slots_of(input int writes, input int banks);
+    return (writes + banks - 1) / banks;
+  endfunction
+
   // one block of a chain, as the specification places its copies
-  function automatic void model_move(input int rule, input int shift, inout int moves);
+  function automatic void model_move(input int rule, input int shift, input int first_bank,
+                                     input int banks, inout int moves);
     int count = ref_count[rule];
     int base = ref_base[rule];
     int distance = (shift < 0) ? -shift : shift;
@@ -258,26 +351,37 @@ module tb_update_engine;
       if (cell_serial[copy_dst[item]] != FREE) fail("reference copies onto a used entry");
       cell_serial[copy_dst[item]] = copy_serial[item];
       cell_part[copy_dst[item]]   = copy_part[item];
-      exp_writes.push_back('{copy_dst[item], copy_serial[item], copy_part[item]});
     end
+    push_slots(commit_serial, first_bank, banks, copy_dst, copy_serial, copy_part);
+    if (banks > 1 && (copy_dst[0] - first_bank * BANK_ENTRIES) / banks
+        != (copy_dst[writes-1] - first_bank * BANK_ENTRIES) / banks) begin
+      wrapped_blocks++;
+    end
+    if (slots_of(writes, banks) > block_slots_max) block_slots_max = slots_of(writes, banks);
+    moved_distance.push_back(distance);
+    moved_size.push_back(count);
+    moved_writes.push_back(writes);
     for (int index = new_base; index < new_base + count; index++) begin
       if (cell_serial[index] != ref_serial[rule]) fail("reference move broke a block");
     end
     change.set = make_range(1'b1, new_base, new_base + count - 1);
     change.clr = make_range(1'b1, src_lo, src_lo + writes - 1);
-    change.writes = writes;
+    change.first_bank = first_bank;
+    change.last_bank = first_bank + banks - 1;
+    change.slots = slots_of(writes, banks);
     change.last = 1'b0;
     change.serial = ref_serial[rule];
     change.command = command_number;
+    change.id = commit_serial++;
     exp_commits.push_back(change);
     ref_base[rule] = new_base;
     moves += writes;
   endfunction
 
-  // blocks moved away from the gap by a split, and their writes, without changing the layout
+  // blocks moved away from the gap by a split, and their write slots, without changing the layout
   function automatic int plan_chain(input int first, input int step, input int distance,
-                                    input int lo, input int hi, ref int rules[$], ref int shift[$],
-                                    ref bit reaches_edge);
+                                    input int lo, input int hi, input int banks, ref int rules[$],
+                                    ref int shift[$], ref bit reaches_edge);
     int block = first;
     int cost = 0;
     rules.delete();
@@ -289,7 +393,7 @@ module tb_update_engine;
       if (block < 0) fail("reference chain ran out of blocks");
       rules.push_back(block);
       shift.push_back(distance);
-      cost += (distance < ref_count[block]) ? distance : ref_count[block];
+      cost += slots_of((distance < ref_count[block]) ? distance : ref_count[block], banks);
       neighbour = find_rule(block + step, step, lo, hi);
       if (step > 0) begin
         room = ((neighbour >= 0) ? ref_base[neighbour] : hi + 1) - (ref_base[block] + ref_count[block]);
@@ -308,6 +412,11 @@ module tb_update_engine;
     int hi = (int'(command.last_bank) + 1) * BANK_ENTRIES - 1;
     int rule = int'(command.rule);
     int count = int'(command.entries);
+    int first_bank = int'(command.first_bank);
+    int banks = int'(command.last_bank) - first_bank + 1;
+    int own_target[$];
+    int own_serial[$];
+    int own_part[$];
     int prev;
     int next;
     int gap_lo;
@@ -316,6 +425,10 @@ module tb_update_engine;
     int place;
     int moves = 0;
     exp_commit_t change;
+    moved_distance.delete();
+    moved_size.delete();
+    moved_writes.delete();
+    last_slots = exp_slots.size();
     if (ref_present[rule]) begin
       exp_cpls.push_back(make_cpl(command, ST_EXISTS, count, 1'b1, 0));
       exists_count++;
@@ -355,15 +468,15 @@ module tb_update_engine;
       bit up_edge;
       bit down_edge;
       int cost;
-      cost = plan_chain(next, 1, take_up, lo, hi, up_rules, up_shift, up_edge) +
-          plan_chain(prev, -1, take_down, lo, hi, down_rules, down_shift, down_edge);
+      cost = plan_chain(next, 1, take_up, lo, hi, banks, up_rules, up_shift, up_edge) +
+          plan_chain(prev, -1, take_down, lo, hi, banks, down_rules, down_shift, down_edge);
       last_placed = PLACED_UP_NO_ROOM;
       if (free_down >= shortfall) begin
         int other_rules[$];
         int other_shift[$];
         bit other_edge;
         int other_cost = plan_chain(
-            prev, -1, shortfall, lo, hi, other_rules, other_shift, other_edge
+            prev, -1, shortfall, lo, hi, banks, other_rules, other_shift, other_edge
         );
         last_placed = (other_cost == cost) ? PLACED_TIE : PLACED_UP;
         if (other_cost < cost) begin
@@ -386,10 +499,10 @@ module tb_update_engine;
       if (down_rules.size() > longest_chain) longest_chain = down_rules.size();
       // farthest block first, the upper chain before the lower
       for (int item = up_rules.size() - 1; item >= 0; item--) begin
-        model_move(up_rules[item], up_shift[item], moves);
+        model_move(up_rules[item], up_shift[item], first_bank, banks, moves);
       end
       for (int item = down_rules.size() - 1; item >= 0; item--) begin
-        model_move(down_rules[item], -down_shift[item], moves);
+        model_move(down_rules[item], -down_shift[item], first_bank, banks, moves);
       end
       place = gap_lo - take_down;
     end
@@ -399,14 +512,20 @@ module tb_update_engine;
       if (cell_serial[place+part] != FREE) fail("reference places onto a used entry");
       cell_serial[place+part] = serial;
       cell_part[place+part]   = part;
-      exp_writes.push_back('{place + part, serial, part});
+      own_target.push_back(place + part);
+      own_serial.push_back(serial);
+      own_part.push_back(part);
     end
+    push_slots(commit_serial, first_bank, banks, own_target, own_serial, own_part);
     change.set = make_range(1'b1, place, place + count - 1);
     change.clr = make_range(1'b0, 0, 0);
-    change.writes = count;
+    change.first_bank = first_bank;
+    change.last_bank = first_bank + banks - 1;
+    change.slots = slots_of(count, banks);
     change.last = 1'b1;
     change.serial = serial;
     change.command = command_number;
+    change.id = commit_serial++;
     exp_commits.push_back(change);
     ref_present[rule] = 1'b1;
     ref_base[rule] = place;
@@ -417,6 +536,7 @@ module tb_update_engine;
     serial_rule[serial] = rule;
     serial_count[serial] = count;
     exp_cpls.push_back(make_cpl(command, ST_OK, count, 1'b1, moves));
+    last_slots = exp_slots.size() - last_slots;
     feed.push_back('{serial, count});
     stat_inserts++;
     stat_moves += moves;
@@ -436,10 +556,13 @@ module tb_update_engine;
     end
     change.set = make_range(1'b0, 0, 0);
     change.clr = make_range(1'b1, ref_base[rule], ref_base[rule] + ref_count[rule] - 1);
-    change.writes = 0;
+    change.first_bank = int'(command.first_bank);
+    change.last_bank = int'(command.last_bank);
+    change.slots = 0;
     change.last = 1'b1;
     change.serial = ref_serial[rule];
     change.command = command_number;
+    change.id = commit_serial++;
     exp_commits.push_back(change);
     ref_present[rule] = 1'b0;
     exp_cpls.push_back(make_cpl(command, ST_OK, ref_count[rule], 1'b0, 0));
@@ -527,6 +650,7 @@ module tb_update_engine;
       int feed_before;
       commits_before = exp_commits.size();
       feed_before = feed.size();
+      if (status == ST_OK) use_region(first_bank, last_bank);
       if (status != ST_OK) begin
         exp_cpls.push_back(make_cpl(command, status, entries, 1'b1, 0));
       end else if (opcode == OP_INSERT) begin
@@ -603,41 +727,124 @@ module tb_update_engine;
     end
   end
 
-  // arbiter write slots, commit stalls and the completion port
-  longint last_write = -1000;
+  // staging sets and the arbiter. Loads go into the fill set while no slot request is open, a
+  // grant comes at most once every WRITE_SPACING cycles, and the granted set is busy until its
+  // marker has passed the action stage.
+  bit stage_loaded[2][NUM_BANKS];
+  slot_load_t stage_load[2][NUM_BANKS];
+  longint stage_free_at[2];
+  int fill_set = 0;
+  logic fill_free = 1'b1;
+  logic load_gate = 1'b1;
+  logic grant_gate = 1'b0;
+  bit late_grants = 1'b1;
+  longint last_grant = -1000;
+  bit load_waiting = 1'b0;
+  slot_load_t load_held;
+  bit slot_waiting = 1'b0;
+
+  assign load_ready = fill_free && !slot_valid && load_gate;
+  assign slot_ready = grant_gate;
+
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > TOTAL_CYCLES) fail("watchdog, run too long");
     if (cycle - last_progress > STALL_CYCLES) fail("watchdog, no completion");
-    if (write_valid && write_ready) begin
-      last_write = longint'(cycle);
+    if (rst_ni) begin
+      if (load_waiting && (!load_valid || load_data != load_held)) begin
+        fail("load withdrawn or changed before its transfer");
+      end
+      if (slot_waiting && !slot_valid) fail("slot request withdrawn before its grant");
+      load_waiting = load_valid && !load_ready;
+      load_held = load_data;
+      slot_waiting = slot_valid && !slot_ready;
+      if (load_valid && load_ready) begin
+        int bank;
+        bank = int'(load_data.bank);
+        if (stage_loaded[fill_set][bank]) begin
+          fail($sformatf("second load to bank %0d in one slot", bank));
+        end
+        if (trace) begin
+          $display("%0d load set %0d bank %0d row %0d serial %0d part %0d", cycle, fill_set, bank,
+                   load_data.row, load_data.pattern.value[31:0], load_data.pattern.value[47:32]);
+        end
+        stage_loaded[fill_set][bank] = 1'b1;
+        stage_load[fill_set][bank] = load_data;
+        loads_since_commit++;
+      end
+      if (slot_valid && slot_ready) begin
+        grant_slot(fill_set);
+        last_grant = longint'(cycle);
+        stage_free_at[fill_set] = longint'(cycle) + FIRE_DELAY;
+        fill_set = 1 - fill_set;
+      end
     end
-    write_ready <= (longint'(cycle) + 1 - last_write >= WRITE_SPACING)
-                   && (perf_mode || $urandom_range(
-        0, 4
-    ) != 0);
+    fill_free <= (longint'(cycle) + 1 >= stage_free_at[fill_set]);
+    load_gate <= perf_mode || ($urandom_range(0, 7) != 0);
+    grant_gate <= (longint'(cycle) + 1 - last_grant >= WRITE_SPACING)
+                  && (perf_mode || !late_grants || $urandom_range(0, 4) != 0);
     commit_ready <= perf_mode || ($urandom_range(0, 3) != 0);
     cpl_ready <= !cpl_hold && (perf_mode || ($urandom_range(0, 2) != 0));
   end
 
-  // writes land in the shadow, never on a committed entry
-  always @(posedge clk_i) begin
-    if (rst_ni && write_valid && write_ready) begin
-      int index;
-      index = int'(write_data.index);
-      if (shadow_valid[index]) fail($sformatf("write to committed entry %0d", index));
-      shadow_pattern[index] = write_data.pattern;
-      shadow_action[index]  = write_data.action;
-      seen_writes.push_back(write_data);
-      write_count++;
+  // a granted slot must be the next slot of the reference, and lands on free entries only
+  function automatic void grant_slot(input int set);
+    exp_slot_t want;
+    int loads = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) loads += int'(stage_loaded[set][bank]);
+    if (trace) $display("%0d slot of %0d loads", cycle, loads);
+    if (loads == 0) fail("slot request with no load");
+    if (exp_slots.size() == 0) fail("write slot not expected");
+    want = exp_slots.pop_front();
+    if (exp_commits.size() == 0 || exp_commits[0].id != want.commit_id) begin
+      fail("slot of a block before the commit change of the one before it");
     end
-  end
+    if (loads != want.count) begin
+      fail($sformatf("slot of %0d loads, expected %0d from position %0d", loads, want.count,
+                     want.position[0]));
+    end
+    for (int item = 0; item < want.count; item++) begin
+      int index = physical(want.position[item], want.first_bank, want.banks);
+      int bank = index / BANK_ENTRIES;
+      int row = index % BANK_ENTRIES;
+      if (!stage_loaded[set][bank] || int'(stage_load[set][bank].row) != row
+          || stage_load[set][bank].pattern != gen_pattern(want.serial[item], want.part[item])
+          || stage_load[set][bank].action != gen_action(want.serial[item])) begin
+        fail($sformatf(
+             "position %0d, rule instance %0d entry %0d, not loaded at bank %0d row %0d",
+             want.position[item],
+             want.serial[item],
+             want.part[item],
+             bank,
+             row
+             ));
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (stage_loaded[set][bank]) begin
+        int index = bank * BANK_ENTRIES + int'(stage_load[set][bank].row);
+        if (shadow_valid[index]) fail($sformatf("write to committed entry %0d", index));
+        shadow_pattern[index] = stage_load[set][bank].pattern;
+        shadow_action[index] = stage_load[set][bank].action;
+        stage_loaded[set][bank] = 1'b0;
+        write_count++;
+      end
+    end
+    if (loads == want.banks) full_slots[want.banks]++;
+    if (!exp_commits[0].last) move_slots_seen++;
+    slot_count++;
+  endfunction
 
+  function automatic int slots_left(input int commit_id);
+    int total = 0;
+    foreach (exp_slots[item]) total += int'(exp_slots[item].commit_id == commit_id);
+    return total;
+  endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni && commit_valid && commit_ready) begin
       exp_commit_t change;
-      exp_write_t  want;
+      int banks;
       if (trace) $display("%0d commit %p", cycle, commit_data);
       if (exp_commits.size() == 0) fail("commit change not expected");
       change = exp_commits.pop_front();
@@ -662,50 +869,29 @@ module tb_update_engine;
              change.clr.hi
              ));
       end
-      if (seen_writes.size() != change.writes) begin
-        fail($sformatf(
-             "%0d writes before a commit change, expected %0d", seen_writes.size(), change.writes));
+      if (commit_data.region.first_bank != BANK_SEL_W'(change.first_bank)
+          || commit_data.region.last_bank != BANK_SEL_W'(change.last_bank)) begin
+        fail($sformatf("commit change for banks %0d to %0d, expected %0d to %0d",
+                       commit_data.region.first_bank, commit_data.region.last_bank,
+                       change.first_bank, change.last_bank));
       end
-      for (int outer = 1; outer < seen_writes.size(); outer++) begin
-        for (
-            int inner = outer;
-            inner > 0 && seen_writes[inner-1].index > seen_writes[inner].index;
-            inner--
-        ) begin
-          entry_write_t swap;
-          swap = seen_writes[inner];
-          seen_writes[inner] = seen_writes[inner-1];
-          seen_writes[inner-1] = swap;
-        end
+      if (exp_slots.size() != 0 && exp_slots[0].commit_id == change.id) begin
+        fail($sformatf("commit change with %0d of its %0d slots still to come",
+                       change.slots - slots_left(change.id), change.slots));
       end
-      for (int item = 0; item < change.writes; item++) begin
-        want = exp_writes.pop_front();
-        if (int'(seen_writes[item].index) != want.index || seen_writes[item].pattern != gen_pattern(
-                want.serial, want.part
-            ) || seen_writes[item].action != gen_action(
-                want.serial
-            )) begin
-          fail($sformatf(
-               "write at %0d does not match rule %0d entry %0d at %0d",
-               seen_writes[item].index,
-               want.serial,
-               want.part,
-               want.index
-               ));
-        end
-      end
-      seen_writes.delete();
       // clear before set
+      banks = change.last_bank - change.first_bank + 1;
       if (commit_data.clr.valid) begin
         for (int index = commit_data.clr.lo; index <= commit_data.clr.hi; index++) begin
-          shadow_valid[index] = 1'b0;
+          shadow_valid[physical(index, change.first_bank, banks)] = 1'b0;
         end
       end
       if (commit_data.set.valid) begin
         for (int index = commit_data.set.lo; index <= commit_data.set.hi; index++) begin
-          shadow_valid[index] = 1'b1;
+          shadow_valid[physical(index, change.first_bank, banks)] = 1'b1;
         end
       end
+      loads_since_commit = 0;
       if (change.last && change.set.valid) serial_committed[change.serial] = 1'b1;
       if (change.last && !change.set.valid) serial_committed.delete(change.serial);
       check_atomic();
@@ -724,10 +910,10 @@ module tb_update_engine;
     int index = 0;
     bit seen_serial[int];
     while (index < NUM_ENTRIES) begin
-      if (!shadow_valid[index]) begin
+      if (!shadow_valid[physical_of(index)]) begin
         index++;
       end else begin
-        int serial = int'(shadow_pattern[index].value[31:0]);
+        int serial = int'(shadow_pattern[physical_of(index)].value[31:0]);
         int length;
         bit parts[];
         if (!serial_count.exists(serial)) fail($sformatf("entry %0d holds no known rule", index));
@@ -741,17 +927,17 @@ module tb_update_engine;
         parts = new[length];
         for (int offset = 0; offset < length; offset++) begin
           int part;
-          if (index + offset >= NUM_ENTRIES || !shadow_valid[index + offset]
-              || int'(shadow_pattern[index + offset].value[31:0]) != serial) begin
+          if (index + offset >= NUM_ENTRIES || !shadow_valid[physical_of(index + offset)]
+              || int'(shadow_pattern[physical_of(index + offset)].value[31:0]) != serial) begin
             fail($sformatf("rule instance %0d is committed in part at %0d", serial, index));
           end
-          part = int'(shadow_pattern[index+offset].value[47:32]);
+          part = int'(shadow_pattern[physical_of(index + offset)].value[47:32]);
           if (part >= length || parts[part])
             fail($sformatf("rule instance %0d repeats an entry", serial));
           parts[part] = 1'b1;
-          if (shadow_pattern[index+offset] != gen_pattern(
+          if (shadow_pattern[physical_of(index + offset)] != gen_pattern(
                   serial, part
-              ) || shadow_action[index+offset] != gen_action(
+              ) || shadow_action[physical_of(index + offset)] != gen_action(
                   serial
               )) begin
             fail($sformatf("entry %0d is corrupt", index + offset));
@@ -806,6 +992,17 @@ module tb_update_engine;
   end
 
 
+  // the mirror word of a position, part P mod 4 at word P / 4
+  function automatic mirror_t mirror_word(input int position);
+    int word = position / MIRROR_PARTS;
+    case (position % MIRROR_PARTS)
+      0: return u_dut.u_write_stage.u_mirror.g_part[0].u_part.g_flops.words_q[word];
+      1: return u_dut.u_write_stage.u_mirror.g_part[1].u_part.g_flops.words_q[word];
+      2: return u_dut.u_write_stage.u_mirror.g_part[2].u_part.g_flops.words_q[word];
+      default: return u_dut.u_write_stage.u_mirror.g_part[3].u_part.g_flops.words_q[word];
+    endcase
+  endfunction
+
   function automatic void check_tables();
     int used = 0;
     logic [NUM_BANKS-1:0] banks = '0;
@@ -820,19 +1017,22 @@ module tb_update_engine;
       if (u_dut.u_rule_map.bits_q[index/64][index%64] != ref_present[index]) begin
         fail($sformatf("rule map bit %0d", index));
       end
-      if (shadow_valid[index] != busy) fail($sformatf("committed state of entry %0d", index));
+      if (shadow_valid[physical_of(index)] != busy) begin
+        fail($sformatf("committed state of entry %0d", index));
+      end
       if (busy) begin
         logic [RULE_W-1:0] owner = RULE_W'(serial_rule[cell_serial[index]]);
         used++;
         bank_free[index/BANK_ENTRIES]--;
-        if (u_dut.u_write_stage.u_mirror.g_flops.words_q[index] != {owner, gen_action(
+        if (mirror_word(index) != {owner, gen_action(
                 cell_serial[index]
             ), gen_pattern(
                 cell_serial[index], cell_part[index]
             )}) begin
           fail($sformatf("mirror entry %0d", index));
         end
-        if (shadow_pattern[index] != gen_pattern(cell_serial[index], cell_part[index])) begin
+        if (shadow_pattern[physical_of(index)] != gen_pattern(cell_serial[index], cell_part[index])
+            || shadow_action[physical_of(index)] != gen_action(cell_serial[index])) begin
           fail($sformatf("entry %0d holds the wrong pattern", index));
         end
       end
@@ -962,13 +1162,137 @@ module tb_update_engine;
   endtask
 
   // each insert here must be placed the way its comment says
-  task automatic insert_placed(input int bank, input int rule, input int entries,
-                               input placed_e want);
-    insert(0, bank, bank, rule, entries);
+  task automatic insert_placed_in(input int first_bank, input int last_bank, input int rule,
+                                  input int entries, input placed_e want);
+    insert(0, first_bank, last_bank, rule, entries);
     if (last_placed != want) begin
       fail($sformatf(
            "rule %0d placed as %s, the case needs %s", rule, last_placed.name(), want.name()));
     end
+  endtask
+
+  task automatic insert_placed(input int bank, input int rule, input int entries,
+                               input placed_e want);
+    insert_placed_in(bank, bank, rule, entries, want);
+  endtask
+
+  // the slots and moved blocks that a case needs, as the reference planned them
+  function automatic void expect_slots(input string name, input int slots, input int blocks);
+    if (last_slots != slots || moved_writes.size() != blocks) begin
+      fail($sformatf("%s: %0d slots and %0d moved blocks, the case needs %0d and %0d", name,
+                     last_slots, moved_writes.size(), slots, blocks));
+    end
+  endfunction
+
+  // write slots of several entries, in regions of three and five banks
+  task automatic directed_slots();
+    int full_before;
+    int wrapped_before;
+    int edges_before;
+    int lo;
+    int hi;
+
+    // three entries from 2999, the first column, fill one slot
+    full_before = full_slots[3];
+    insert_placed_in(2, 4, 3000, 3, PLACED_ANCHOR);
+    expect_slots("aligned slot", 1, 0);
+    // six entries from 3097, the last column, fill two slots across a row
+    insert_placed_in(2, 4, 3100, 6, PLACED_ANCHOR);
+    expect_slots("slots across a row", 2, 0);
+    drain();
+    if (full_slots[3] != full_before + 3) fail("three full slots of three banks not seen");
+    delete_all(0, 2, 4);
+    drain();
+
+    // block 2100 of ten entries moves up by four, four writes in two slots
+    insert_placed_in(2, 4, 2048, 30, PLACED_LOW);
+    insert_placed_in(2, 4, 2100, 10, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 2080, 21, PLACED_UP_NO_ROOM);
+    expect_slots("block moved by less than its size", 7 + 2, 1);
+    if (moved_distance[0] != 4 || moved_writes[0] != 4) fail("block 2100 not moved by four");
+    // then by fifteen, a whole copy of ten writes in four slots
+    insert_placed_in(2, 4, 2099, 15, PLACED_UP_NO_ROOM);
+    expect_slots("block moved by more than its size", 5 + 4, 1);
+    if (moved_distance[0] != 15 || moved_writes[0] != 10) fail("block 2100 not moved by fifteen");
+    drain();
+    delete_all(0, 2, 4);
+    drain();
+
+    // moving 3010 up by three is one slot, as is moving 3000 of two entries down, so the tie
+    // goes upward although the downward split has fewer writes
+    insert_placed_in(2, 4, 3000, 2, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3010, 6, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3004, 9, PLACED_TIE);
+    expect_slots("tie by slots", 3 + 1, 1);
+    drain();
+    delete_all(0, 2, 4);
+    // three single entries above the gap cost three slots, three writes of 3000 below cost one
+    insert_placed_in(2, 4, 3010, 1, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3011, 1, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3012, 1, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3000, 5, PLACED_ANCHOR);
+    insert_placed_in(2, 4, 3005, 10, PLACED_DOWN);
+    expect_slots("downward by slots", 4 + 1, 1);
+    drain();
+    delete_all(0, 2, 4);
+    drain();
+
+    // a chain of two blocks whose targets run across rows of five banks
+    wrapped_before = wrapped_blocks;
+    insert_placed_in(1, 5, 1024, 6, PLACED_LOW);
+    insert_placed_in(1, 5, 1040, 6, PLACED_ANCHOR);
+    insert_placed_in(1, 5, 1050, 6, PLACED_ANCHOR);
+    insert_placed_in(1, 5, 1060, 6, PLACED_ANCHOR);
+    insert_placed_in(1, 5, 1030, 13, PLACED_UP_NO_ROOM);
+    expect_slots("chain across rows", 3 + 2 + 1, 2);
+    if (wrapped_blocks != wrapped_before + 2) fail("the chain's blocks do not run across rows");
+    drain();
+    delete_all(0, 1, 5);
+    drain();
+
+    // rules at the first and last positions of banks 5 to 7, then a lower chain that ends at
+    // the first position
+    edges_before = edge_chains;
+    insert_placed_in(5, 7, 5120, 4, PLACED_LOW);
+    insert_placed_in(5, 7, 8191, 5, PLACED_HIGH);
+    insert_placed_in(5, 7, 8180, 20, PLACED_HIGH);
+    insert_placed_in(5, 7, 8181, 5, PLACED_TIE);
+    expect_slots("move below the last rule", 2 + 2, 1);
+    insert_placed_in(5, 7, 5121, 2, PLACED_LOW);
+    insert_placed_in(5, 7, 5130, 10, PLACED_LOW);
+    drain();
+    delete_rule(0, 5, 7, 5120);
+    insert_placed_in(5, 7, 5122, 4, PLACED_DOWN);
+    expect_slots("move to the first position", 2 + 1, 1);
+    if (ref_base[5121] != 5120 || ref_base[8191] != 8187) fail("edge rules not at the edges");
+    if (edge_chains == edges_before) fail("no chain reached an edge of banks 5 to 7");
+    drain();
+    delete_all(0, 5, 7);
+    drain();
+
+    // the largest rule of the reset budget into banks 2 to 4 with exactly its room left
+    lo = 2 * BANK_ENTRIES;
+    hi = 5 * BANK_ENTRIES - 1;
+    for (int item = 0; item < 181; item++) insert(0, 2, 4, lo + 17 * item, 12);
+    drain();
+    if (hi - lo + 1 - used_between(lo, hi) != BUDGET_RESET) fail("room is not one budget rule");
+    insert_placed_in(2, 4, 3500, BUDGET_RESET, PLACED_UP_NO_ROOM);
+    if (used_between(lo, hi) != hi - lo + 1) fail("the budget rule did not fill the region");
+    $display("budget rule of %0d entries in a region with its room left: %0d slots, %0d blocks",
+             BUDGET_RESET, last_slots, moved_writes.size());
+    full_before = full_count;
+    insert(0, 2, 4, 3501, 1);
+    if (full_count != full_before + 1) fail("an insert into the full region was taken");
+    delete_rule(0, 2, 4, 3500);
+    insert(0, 2, 4, 3500, 1);
+    insert(0, 2, 4, 3502, BUDGET_RESET);
+    if (full_count != full_before + 2) fail("a budget rule into one entry too few was taken");
+    delete_rule(0, 2, 4, 3500);
+    insert(0, 2, 4, 3502, BUDGET_RESET);
+    if (!ref_present[3502]) fail("the budget rule was refused with its room left");
+    drain();
+    delete_all(0, 2, 4);
+    drain();
   endtask
 
   // the placement policy, each case with its block layout
@@ -1018,12 +1342,14 @@ module tb_update_engine;
     drain();
   endtask
 
-  function automatic int used_in(input int bank);
+  function automatic int used_between(input int lo, input int hi);
     int total = 0;
-    for (int index = bank * BANK_ENTRIES; index < (bank + 1) * BANK_ENTRIES; index++) begin
-      total += (cell_serial[index] != FREE);
-    end
+    for (int index = lo; index <= hi; index++) total += (cell_serial[index] != FREE);
     return total;
+  endfunction
+
+  function automatic int used_in(input int bank);
+    return used_between(bank * BANK_ENTRIES, (bank + 1) * BANK_ENTRIES - 1);
   endfunction
 
   // two profiles in adjacent regions, inserts at both edges
@@ -1054,43 +1380,64 @@ module tb_update_engine;
   endtask
 
   // a dense region, where inserts need long chains both ways
-  task automatic dense_churn(input int commands);
+  task automatic dense_churn(input int first_bank, input int last_bank, input int commands);
+    int banks = last_bank - first_bank + 1;
+    int lo = first_bank * BANK_ENTRIES;
+    int hi = (last_bank + 1) * BANK_ENTRIES - 1;
+    int chains_before = chains_up + chains_down;
+    int wrapped_before = wrapped_blocks;
     for (int step = 0; step < commands; step++) begin
-      int used = used_in(1);
-      int count = ($urandom_range(0, 7) == 0) ? $urandom_range(20, 120) : $urandom_range(1, 6);
-      if (used < 960 || $urandom_range(0, 2) == 0 || present_in(1024, 2047) == 0) begin
-        insert(0, 1, 1, pick_absent(1024, 2047), count);
+      int used = used_between(lo, hi);
+      int count = ($urandom_range(0, 7) == 0) ? $urandom_range(20, 120) :
+          $urandom_range(1, 6 * banks);
+      if (used < (hi - lo + 1) * 15 / 16 || $urandom_range(0, 2) == 0 || present_in(lo, hi) == 0)
+          begin
+        insert(0, first_bank, last_bank, pick_absent(lo, hi), count);
       end else if ($urandom_range(0, 9) == 0) begin
-        insert(0, 1, 1, pick_present(1024, 2047), count);
+        insert(0, first_bank, last_bank, pick_present(lo, hi), count);
       end else begin
-        delete_rule(0, 1, 1, pick_present(1024, 2047));
+        delete_rule(0, first_bank, last_bank, pick_present(lo, hi));
       end
       if (step % 100 == 99) drain();
     end
     drain();
-    reset_in_chain();
+    $display("dense churn on banks %0d to %0d: %0d commands, %0d chains, %0d blocks across rows",
+             first_bank, last_bank, commands, chains_up + chains_down - chains_before,
+             wrapped_blocks - wrapped_before);
+    reset_in_chain(first_bank, last_bank);
   endtask
 
   // an asynchronous reset while a long chain is under way empties the table
   int resets_done = 0;
   string reset_state = "";
 
-  task automatic reset_in_chain();
+  task automatic reset_in_chain(input int first_bank, input int last_bank);
     int wait_cycles = 0;
-    while (1024 - used_in(1) < 200) delete_rule(0, 1, 1, pick_present(1024, 2047));
+    int lo = first_bank * BANK_ENTRIES;
+    int hi = (last_bank + 1) * BANK_ENTRIES - 1;
+    int size = hi - lo + 1;
+    int slots_before;
+    int blocks;
+    while (size - used_between(lo, hi) < 200) begin
+      delete_rule(0, first_bank, last_bank, pick_present(lo, hi));
+    end
     drain();
-    insert(0, 1, 1, pick_absent(1024, 2047), 1024 - used_in(1) - 2);
-    while (wait_cycles < 20000 && !(u_dut.u_write_stage.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) begin
+    slots_before = move_slots_seen;
+    insert(0, first_bank, last_bank, pick_absent(lo, hi), size - used_between(lo, hi) - 2);
+    blocks = exp_commits.size() - 1;
+    if (blocks < 2) fail("the insert before the reset moves fewer than two blocks");
+    while (wait_cycles < 20000 && move_slots_seen == slots_before) begin
       @(negedge clk_i);
       wait_cycles++;
     end
-    if (!(u_dut.u_write_stage.u_move.state_q inside {MOVE_COPY_WAIT, MOVE_COMMIT})) fail("no chain to reset in");
+    if (move_slots_seen == slots_before) fail("no chain to reset in");
     repeat ($urandom_range(0, 40)) @(negedge clk_i);
-    reset_state = u_dut.u_write_stage.u_move.state_q.name();
+    reset_state = $sformatf("after %0d write slots of a chain of %0d blocks, %0d changes left",
+                            move_slots_seen - slots_before, blocks, exp_commits.size());
     apply_reset();
     check_tables();
     resets_done++;
-    $display("reset in state %s of a chain, table empty afterwards", reset_state);
+    $display("reset %s, table empty afterwards", reset_state);
   endtask
 
   // an asynchronous reset discards every command in flight and empties the reference
@@ -1104,11 +1451,18 @@ module tb_update_engine;
       shadow_valid[index] = 1'b0;
     end
     exp_commits.delete();
-    exp_writes.delete();
+    exp_slots.delete();
     exp_cpls.delete();
     feed.delete();
     feed_part = 0;
-    seen_writes.delete();
+    for (int set = 0; set < 2; set++) begin
+      stage_free_at[set] = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) stage_loaded[set][bank] = 1'b0;
+    end
+    fill_set = 0;
+    load_waiting = 1'b0;
+    slot_waiting = 1'b0;
+    loads_since_commit = 0;
     serial_committed.delete();
     exp_cpl_command.delete();
     exp_cpl_commits.delete();
@@ -1124,21 +1478,21 @@ module tb_update_engine;
   task automatic reset_busy();
     int wait_cycles = 0;
     while (wait_cycles < 50000
-           && !(u_dut.u_write_stage.state_q inside {WS_MOVE, WS_ENTRY, WS_MIRROR, WS_WRITE}
+           && !(loads_since_commit != 0 && exp_commits.size() != 0 && exp_commits[0].set.valid
                 && u_dut.u_plan_stage.insert_open_q && u_dut.u_order.order_count >= 3)) begin
       @(negedge clk_i);
       wait_cycles++;
     end
     if (wait_cycles >= 50000) fail("both stages and the queue were never busy at once");
-    reset_state = u_dut.u_write_stage.state_q.name();
+    reset_state = $sformatf("%0d loads into the head insert", loads_since_commit);
     apply_reset();
-    if (occupied != '0 || bank_has_rule != '0 || cpl_valid || write_valid || commit_valid) begin
+    if (occupied != '0 || bank_has_rule != '0 || cpl_valid || load_valid || slot_valid
+        || commit_valid) begin
       fail("state left over after reset");
     end
     check_tables();
     resets_done++;
-    $display("reset in write stage state %s with the next insert planned, table empty afterwards",
-             reset_state);
+    $display("reset after %s with the next insert planned, table empty afterwards", reset_state);
   endtask
 
   // command overlap cases, expected values from the Python model
@@ -1272,6 +1626,7 @@ module tb_update_engine;
     int count_index = 0;
     longint start_cycle;
     longint start_writes;
+    int start_slots;
     int start_commands;
     int start_inserts;
     int start_deletes;
@@ -1288,6 +1643,7 @@ module tb_update_engine;
     drain();
     start_cycle = longint'(cycle);
     start_writes = write_count;
+    start_slots = slot_count;
     start_commands = commands_done;
     start_inserts = stat_inserts;
     start_deletes = stat_deletes;
@@ -1314,9 +1670,13 @@ module tb_update_engine;
              real'(stat_new - start_new) / real'(stat_inserts - start_inserts),
              real'(stat_moves - start_moves) / real'(stat_inserts - start_inserts),
              cycles_per_command);
-    $display("churn: %.1f cycles per entry write, the write-slot spacing is %0d",
-             real'(longint'(cycle) - start_cycle) / real'(write_count - start_writes),
+    $display("churn: %.1f cycles per write slot, the write-slot spacing is %0d",
+             real'(longint'(cycle) - start_cycle) / real'(slot_count - start_slots),
              WRITE_SPACING);
+    $display("rate seed %0d: %.1f cycles per command, %.2f slots and %.2f entry writes per insert",
+             run_seed, cycles_per_command,
+             real'(slot_count - start_slots) / real'(stat_inserts - start_inserts),
+             real'(write_count - start_writes) / real'(stat_inserts - start_inserts));
     $display(
         "churn: %.2f million commands a second at 450 MHz, target at most %0d cycles per command",
         450.0 / cycles_per_command, CYCLE_TARGET);
@@ -1326,17 +1686,21 @@ module tb_update_engine;
     perf_mode = 1'b0;
   endtask
 
+  int run_seed = FUNC_SEED;
+
   initial begin
     int file;
     int value;
     string path;
-    int seed;
-    seed = FUNC_SEED;
-    void'($value$plusargs("seed=%d", seed));
-    process::self().srandom(seed);
+    void'($value$plusargs("seed=%d", run_seed));
+    process::self().srandom(run_seed);
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       cell_serial[index]  = FREE;
       shadow_valid[index] = 1'b0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_first[bank] = bank;
+      bank_banks[bank] = 1;
     end
     trace = $test$plusargs("trace");
     rate_check = $test$plusargs("rate_check");
@@ -1355,7 +1719,7 @@ module tb_update_engine;
     // statements after a $finish still run in its time step, so the rate run waits here
     if ($test$plusargs("rate_only")) begin
       table_churn();
-      $display("PASS update_engine_rate seed %0d", seed);
+      $display("PASS update_engine_rate seed %0d", run_seed);
       $finish;
       forever @(negedge clk_i);
     end
@@ -1370,9 +1734,21 @@ module tb_update_engine;
     $display("placement policy cases done, %0d commands", commands_done);
     adjacent_regions();
     $display("adjacent regions done, %0d commands", commands_done);
-    dense_churn(1500);
+    directed_slots();
+    $display("write slot cases done, %0d commands", commands_done);
+    dense_churn(1, 1, 1500);
+    late_grants = 1'b0;
+    dense_churn(2, 4, 600);
+    late_grants = 1'b1;
+    dense_churn(1, 5, 600);
+    late_grants = 1'b0;
+    dense_churn(0, 6, 600);
+    late_grants = 1'b1;
     $display("dense churn done, %0d commands, %0d up and %0d down chains, longest %0d blocks",
              commands_done, chains_up, chains_down, longest_chain);
+    $display("%0d write slots, full ones in regions of 3, 5 and 7 banks: %0d, %0d, %0d",
+             slot_count, full_slots[3], full_slots[5], full_slots[7]);
+    $display("largest moved block %0d slots", block_slots_max);
     $display(
         "placements: %0d anchored, %0d raised, %0d lowered, %0d upward, %0d ties, %0d downward, %0d upward without room below, %0d on both chains",
         placed_count[PLACED_ANCHOR], placed_count[PLACED_LOW], placed_count[PLACED_HIGH],
@@ -1383,6 +1759,10 @@ module tb_update_engine;
     table_churn();
 
     if (edge_chains == 0) fail("no chain reached a region edge");
+    for (int banks = 3; banks <= NUM_BANKS; banks += 2) begin
+      if (full_slots[banks] == 0) fail($sformatf("no full slot in a region of %0d banks", banks));
+    end
+    if (full_slots[8] == 0) fail("no full slot in a region of 8 banks");
     if (full_count == 0 || exists_count == 0 || missing_count == 0)
       fail("a refusal was not exercised");
     $display("%0d commands, %0d entry writes, %0d atomicity checks, %0d chains to a region edge",

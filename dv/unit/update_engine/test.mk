@@ -2,8 +2,9 @@ TESTS += update_engine update_engine_rate
 
 UPDATE_ENGINE_SRC := rtl/ila_pkg.sv rtl/ila_update_engine_pkg.sv rtl/ila_fifo.sv rtl/ila_sram_sp.sv \
 	rtl/ila_update_engine_map.sv rtl/ila_update_engine_links.sv rtl/ila_update_engine_plan.sv \
-	rtl/ila_update_engine_move.sv rtl/ila_update_engine_space.sv rtl/ila_update_engine_order.sv \
-	rtl/ila_update_engine_plan_stage.sv rtl/ila_update_engine_write_stage.sv rtl/ila_update_engine.sv \
+	rtl/ila_update_engine_move.sv rtl/ila_update_engine_space.sv rtl/ila_update_engine_mirror.sv \
+	rtl/ila_update_engine_order.sv rtl/ila_update_engine_plan_stage.sv rtl/ila_update_engine_write_stage.sv \
+	rtl/ila_update_engine.sv \
 	dv/unit/update_engine/tb_update_engine.sv
 UPDATE_ENGINE_DIR = $(BUILD)/update_engine
 UPDATE_ENGINE_SIM = $(UPDATE_ENGINE_DIR)/sim
@@ -11,7 +12,7 @@ UPDATE_ENGINE_COUNTS = $(UPDATE_ENGINE_DIR)/churn_counts.hex
 UPDATE_ENGINE_CASES = $(UPDATE_ENGINE_DIR)/overlap_cases.txt
 
 # churn seeds of the rate test, each seeds both the rule counts and the rule numbers
-UPDATE_ENGINE_RATE_SEEDS := 11 23 37 41 53
+UPDATE_ENGINE_RATE_SEEDS := 11 23 37 41 53 61 73 89 97 101
 
 .PHONY: build-update_engine test-update_engine test-update_engine_rate
 
@@ -43,11 +44,17 @@ test-update_engine: build-update_engine
 	$(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 +counts=$(UPDATE_ENGINE_COUNTS) \
 	  +overlap=$(UPDATE_ENGINE_CASES)
 
-# the command-rate target, a churn of 4,000 commands on each seed; every seed runs and any
-# seed above the target fails the test
+# the command-rate target runs a churn of 4,000 commands on every seed, and a seed above the
+# target or without its figures fails the test
 test-update_engine_rate: build-update_engine
 	@status=0; for seed in $(UPDATE_ENGINE_RATE_SEEDS); do \
 	  $(UPDATE_ENGINE_SIM) +verilator+seed+1 +verilator+rand+reset+2 \
 	    +counts=$(UPDATE_ENGINE_DIR)/churn_counts_$$seed.hex +seed=$$seed +rate_only +churn=4000 \
-	    +rate_check || status=1; \
+	    +rate_check > $(UPDATE_ENGINE_DIR)/rate_$$seed.log 2>&1 || status=1; \
+	  cat $(UPDATE_ENGINE_DIR)/rate_$$seed.log; \
+	done; \
+	echo "update_engine_rate figures, target at most 450 cycles per command:"; \
+	for seed in $(UPDATE_ENGINE_RATE_SEEDS); do \
+	  grep -h "^rate seed $$seed:" $(UPDATE_ENGINE_DIR)/rate_$$seed.log \
+	    || { echo "rate seed $$seed: no figures"; status=1; }; \
 	done; exit $$status
