@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import hashlib
 import os
@@ -26,8 +27,10 @@ COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "tes
 UNITS = {
     "range_encoder": ([("rtl/ila_range_encoder.sv", "range_encoder")], 3, 1),
     "key_builder": ([("rtl/ila_key_builder.sv", "key_builder")], 3, 3),
-    "search_arbiter": ([("rtl/ila_search_arbiter.sv", "search_arbiter")], 3, 2),
-    "match_resolver": ([("rtl/ila_match_resolver.sv", "match_resolver")], 3, 1),
+    "search_arbiter": ([("rtl/ila_search_arbiter.sv", "search_arbiter"),
+                        ("rtl/ila_write_slots.sv", "write_slots")], 3, 2),
+    "match_resolver": ([("rtl/ila_match_resolver.sv", "match_resolver"),
+                        ("rtl/ila_commit_convert.sv", "match_resolver")], 3, 1),
     "action_result": ([("rtl/ila_action_fetch.sv", "action_fetch"),
                        ("rtl/ila_result_queue.sv", "result_queue")], 3, 3),
     "rule_expander": ([("rtl/ila_rule_expander*.sv", "rule_expander")], 5, 1),
@@ -324,6 +327,54 @@ def draw(args):
     print(f"{added} rows added, {len(rows)} in the table")
 
 
+def file_unit(path):
+    for unit, (patterns, _, _) in UNITS.items():
+        if any(fnmatch.fnmatch(path, pattern) for pattern, _ in patterns):
+            return unit
+    return None
+
+
+def draw_file(args):
+    """Add rows drawn from one RTL file, run against the test given, which may be a top test."""
+    unit = file_unit(args.file)
+    if unit is None:
+        sys.exit(f"{args.file} belongs to no unit")
+    rows = read_table()
+    retired = []
+    if os.path.exists(RETIRED):
+        with open(RETIRED) as handle:
+            retired = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(name[1:]) for name in retired],
+                  default=0) + 1
+    used = {(row["file"], row["old"], row["test"]) for row in rows}
+    with open(args.file) as handle:
+        lines = handle.read().split("\n")
+    checks = check_lines(lines)
+    pool = [f"{args.file}:{number}" for number, line in enumerate(lines, 1)
+            if number not in checks and mutations(line)]
+    order = shuffled(pool, f"ila-mutants/file/{args.file}/{args.test}",
+                     os.path.join(args.build, "draw"))
+    added = 0
+    for item in order:
+        if added >= args.count:
+            break
+        number = int(item.rsplit(":", 1)[1])
+        line = lines[number - 1]
+        if (args.file, line, args.test) in used:
+            continue
+        options = mutations(line)
+        operator, new = options[(next_id - 1) % len(options)]
+        kind = "control" if CONTROL_RE.search(code_part(line)) else "data"
+        rows.append({"id": f"m{next_id:03d}", "unit": unit, "class": kind, "file": args.file,
+                     "line": number, "operator": operator, "old": line, "new": new,
+                     "test": args.test})
+        used.add((args.file, line, args.test))
+        next_id += 1
+        added += 1
+    write_table(rows)
+    print(f"{added} rows added from {args.file}, {len(rows)} in the table")
+
+
 def run_test(tree, test, log, timeout, jobs):
     command = ["make", "--no-print-directory", f"JOBS={jobs}", "BUILD=build", f"test-{test}"]
     start = time.time()
@@ -420,7 +471,8 @@ def run(args):
                     mutant, reason = line.rstrip("\n").split("\t", 1)
                     waived[mutant] = reason
     tests = sorted({row["test"] for row in rows} if args.ids else
-                   {test for unit in units for test in unit_files(unit).values()})
+                   {test for unit in units for test in unit_files(unit).values()}
+                   | {row["test"] for row in rows})
     jobs = [("baseline", {"test": test}) for test in tests] + [("mutant", row) for row in rows]
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -491,7 +543,10 @@ def prune(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
-    parser.add_argument("action", choices=["draw", "run", "prune"])
+    parser.add_argument("action", choices=["draw", "draw-file", "run", "prune"])
+    parser.add_argument("--file", default="", help="with draw-file, the RTL file to draw from")
+    parser.add_argument("--count", type=int, default=1, help="with draw-file, rows to add")
+    parser.add_argument("--test", default="", help="with draw-file, the test of the new rows")
     parser.add_argument("--units", default=" ".join(UNITS))
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--build", default="build/mutants")
@@ -501,6 +556,8 @@ def main():
     args = parser.parse_args()
     if args.action == "draw":
         draw(args)
+    elif args.action == "draw-file":
+        draw_file(args)
     elif args.action == "prune":
         prune(args)
     else:
