@@ -1,4 +1,7 @@
-ORDERING_TASKS := order atomic cover spacing
+ORDERING_TASKS := order atomic reference region region_reference cover spacing
+
+# the atomic task is left to make formal, because the reference task implies its properties
+ORDERING_CI_TASKS := order reference region_reference region cover spacing
 
 FORMAL_JOBS += ordering
 .PHONY: formal-ordering formal-ci $(addprefix formal-ordering-,$(ORDERING_TASKS))
@@ -6,7 +9,7 @@ FORMAL_JOBS += ordering
 formal-ordering: $(addprefix formal-ordering-,$(ORDERING_TASKS))
 
 # the longest tasks come first, so that make -j packs the rest around them
-formal-ci: $(addprefix formal-ordering-,$(ORDERING_TASKS)) \
+formal-ci: $(addprefix formal-ordering-,$(ORDERING_CI_TASKS)) \
 	$(addprefix formal-expander-,$(EXPANDER_CI_TASKS))
 
 $(addprefix formal-ordering-,$(ORDERING_TASKS)): formal-ordering-%:
