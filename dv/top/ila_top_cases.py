@@ -1351,32 +1351,33 @@ WATCHED_MOVES = (1, 59, 60, 61, 2, 30)
 
 # one block moved up and down by chosen displacements while every lookup is aimed at it
 
-def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
-    s = HazardScenario("one block moved by 1, m - 1, m, m + 1 and other entries, looked up in every cycle", seed)
+def watched_moves(s, watched, turns, hold=0, keys=False):
     w = s.writer
-    s.layout({0: (0, 0)})
-    watched = Spec(0, 500, shaped(60, 1))
+    profile = watched.profile
+    offset = watched.number - 500
     # the block below is larger than any shortfall, so a downward split never costs less
-    for spec in (Spec(0, 400, shaped(120, 2)), watched, Spec(0, 990, shaped(400, 3)), Spec(0, 1023, shaped(30, 4))):
+    for spec in (Spec(profile, offset + 400, shaped(120, 2)), watched, Spec(profile, offset + 990, shaped(400, 3)),
+                 Spec(profile, offset + 1023, shaped(30, 4))):
         s.add(spec)
     w.sync()
-    s.keys([watched])
+    if keys:
+        s.keys([watched])
 
     def gap(below, above):
         rules = w.device.rules
-        return rules[above].base - rules[below].end - 1
+        return rules[offset + above].base - rules[offset + below].end - 1
 
     def moved(outcome, distance):
-        old = outcome.moved.get(500)
-        if old is None or w.device.rules[500].base - old[0] != distance:
-            raise AssertionError("rule 500 is not moved by %+d" % distance)
+        old = outcome.moved.get(offset + 500)
+        if old is None or w.device.rules[offset + 500].base - old[0] != distance:
+            raise AssertionError("rule %d is not moved by %+d" % (offset + 500, distance))
 
-    for turn, distance in enumerate(WATCHED_MOVES):
-        w.comment("rule 500 moved up by %d, then down by %d" % (distance, distance))
+    for turn, distance in enumerate(turns):
+        w.comment("rule %d moved up by %d, then down by %d" % (offset + 500, distance, distance))
         if turn == 2:
             w.stall(400)
-        if turn == 3:
-            w.hold(1500)
+        if turn == 3 and hold:
+            w.hold(hold)
         outcomes = []
         filler = 0
         while True:
@@ -1386,19 +1387,35 @@ def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
             except ValueError:
                 filler += 1
         if filler:
-            outcomes.append(s.add(Spec(0, 410, shaped(filler, turn))))
-        outcomes.append(s.add(Spec(0, 450, ranges, group=500)))
+            outcomes.append(s.add(Spec(profile, offset + 410, shaped(filler, turn))))
+        outcomes.append(s.add(Spec(profile, offset + 450, ranges, group=offset + 500)))
         moved(outcomes[-1], distance)
-        outcomes.append(s.remove(0, 450))
+        outcomes.append(s.remove(profile, offset + 450))
         if filler:
-            outcomes.append(s.remove(0, 410))
-        size = gap(500, 990) + distance
-        outcomes.append(s.add(Spec(0, 700, shaped(size, turn))))
+            outcomes.append(s.remove(profile, offset + 410))
+        filler = 0
+        while True:
+            try:
+                ranges = shaped(gap(500, 990) + distance, turn)
+                break
+            except ValueError:
+                filler += 1
+                s.add(Spec(profile, offset + 980 - filler, shaped(1, filler)))
+        outcomes.append(s.add(Spec(profile, offset + 700, ranges)))
         moved(outcomes[-1], -distance)
-        outcomes.append(s.remove(0, 700))
+        outcomes.append(s.remove(profile, offset + 700))
+        for index in range(filler):
+            outcomes.append(s.remove(profile, offset + 979 - index))
         s.stream_for(outcomes)
         w.sync()
     s.sweep(list(s.specs.values()))
+
+
+def case_move_every_cycle(seed=SEED_MOVE_EVERY_CYCLE):
+    s = HazardScenario("one block moved by 1, m - 1, m, m + 1 and other entries, looked up in every cycle", seed)
+    w = s.writer
+    s.layout({0: (0, 0)})
+    watched_moves(s, Spec(0, 500, shaped(60, 1)), WATCHED_MOVES, hold=1500, keys=True)
     for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
         w.rd(address)
     return s
@@ -1595,61 +1612,6 @@ def case_slot_full(seed=SEED_SLOT_FULL):
 
 
 # a block larger than the region's bank count moved up and down by less and by more than its size
-
-def watched_moves(s, watched, turns):
-    w = s.writer
-    profile = watched.profile
-    offset = watched.number - 500
-    for spec in (Spec(profile, offset + 400, shaped(120, 2)), watched, Spec(profile, offset + 990, shaped(400, 3)),
-                 Spec(profile, offset + 1023, shaped(30, 4))):
-        s.add(spec)
-    w.sync()
-
-    def gap(below, above):
-        rules = w.device.rules
-        return rules[offset + above].base - rules[offset + below].end - 1
-
-    def moved(outcome, distance):
-        old = outcome.moved.get(offset + 500)
-        if old is None or w.device.rules[offset + 500].base - old[0] != distance:
-            raise AssertionError("rule %d is not moved by %+d" % (offset + 500, distance))
-
-    for turn, distance in enumerate(turns):
-        w.comment("rule %d moved up by %d, then down by %d" % (offset + 500, distance, distance))
-        if turn == 2:
-            w.stall(400)
-        outcomes = []
-        filler = 0
-        while True:
-            try:
-                ranges = shaped(gap(400, 500) - filler + distance, turn)
-                break
-            except ValueError:
-                filler += 1
-        if filler:
-            outcomes.append(s.add(Spec(profile, offset + 410, shaped(filler, turn))))
-        outcomes.append(s.add(Spec(profile, offset + 450, ranges, group=offset + 500)))
-        moved(outcomes[-1], distance)
-        outcomes.append(s.remove(profile, offset + 450))
-        if filler:
-            outcomes.append(s.remove(profile, offset + 410))
-        filler = 0
-        while True:
-            try:
-                ranges = shaped(gap(500, 990) + distance, turn)
-                break
-            except ValueError:
-                filler += 1
-                s.add(Spec(profile, offset + 980 - filler, shaped(1, filler)))
-        outcomes.append(s.add(Spec(profile, offset + 700, ranges)))
-        moved(outcomes[-1], -distance)
-        outcomes.append(s.remove(profile, offset + 700))
-        for index in range(filler):
-            outcomes.append(s.remove(profile, offset + 979 - index))
-        s.stream_for(outcomes)
-        w.sync()
-    s.sweep(list(s.specs.values()))
-
 
 def case_slot_block_move(seed=SEED_SLOT_BLOCK):
     s = HazardScenario("a block of 60 entries moved by 1 to 61 entries in regions of three and five banks", seed)
