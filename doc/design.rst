@@ -2,7 +2,7 @@ Illescas-ACL design
 ===================
 
 The block is a fixed lookup pipeline with an update path beside it. The update
-path turns commands into entry writes and commit changes and feeds them into
+path turns commands into write slots and commit changes and feeds them into
 the same pipeline as the lookups, which keeps every rule change in order with
 the traffic. The behaviour at the ports and registers is given in the
 interface specification and is not repeated here.
@@ -23,7 +23,7 @@ acceptance cycle.
      - Work
    * - 0
      - ``ila_search_arbiter``
-     - Lookup, entry write or commit change accepted into one slot and
+     - Lookup, write slot or commit change accepted into one slot and
        registered
    * - 1
      - ``ila_key_builder``
@@ -37,34 +37,38 @@ acceptance cycle.
      - 20 key words placed
    * - 4
      - ``ila_tcam_bank``
-     - Key presented to the banks of the region, a slot's entry write
-       presented to its bank, a slot's commit change registered at the
-       resolver input
+     - Key presented to the banks of the region, a write slot's staged
+       entries presented to their banks by ``ila_write_slots``, a slot's
+       commit change, converted to (row, bank) pairs by
+       ``ila_commit_convert`` in cycles 1 to 3, registered at the resolver
+       input
    * - 5
      - ``ila_match_resolver``
-     - Commit change range ends decoded
+     - Rows of the commit change's ranges in each bank of its region
    * - 6
      - ``ila_match_resolver``
-     - Hit vectors return and are registered, commit change range ends
-       turned into group codes
+     - Hit vectors return and are registered, each bank's rows turned into
+       group codes
    * - 7
      - ``ila_match_resolver``
-     - Hits gated by the commit vector and reduced within groups of 32, the
-       slot's commit change updates the commit vector
+     - Hits of each bank gated by its commit slice and by the lookup's bank
+       enable, reduced within groups of 32, the slot's commit change updates
+       the commit vector
    * - 8 to 10
      - ``ila_match_resolver``
-     - Priority reduction across the groups of each bank, banks outside the
-       lookup's region dropped, reduction across banks, then a spare stage
+     - Priority reduction across the groups of each bank, the lowest
+       (row, bank) pair among the bank winners, then a spare stage
    * - 11
      - ``ila_action_fetch``
-     - Action read request or a slot's action write, taken into the RAM
-       wrapper's input registers
+     - Action read request to the winner's part, or a write slot's action
+       writes to every part it names, taken into the RAM wrappers' input
+       registers
    * - 12
      - ``ila_action_fetch``
      - Action RAM access
    * - 13
      - ``ila_action_fetch``
-     - Result formed and registered
+     - Part selected, result formed and registered
    * - 14
      - ``ila_result_queue``
      - Result offered on the result port, through a bypass when the queue is
@@ -72,12 +76,33 @@ acceptance cycle.
 
 A commit change uses no RAM port, so it shares a slot with a lookup and takes
 effect after that lookup: the lookup is gated with the commit vector before the
-update at the end of cycle 7. An entry write uses the bank's write port in
-cycle 4 and the one-port action SRAM in cycle 11, so it takes a slot of its
+update at the end of cycle 7. A write slot uses the banks' write ports in
+cycle 4 and the one-port action parts in cycle 11, so it takes a slot of its
 own. A lookup in the slot after a write of its entry reads the new action,
 because the request registers of the RAM wrapper keep the two accesses in slot
-order. The entry write and the commit change travel from the arbiter to the banks
-and to the action fetch in ``ila_delay`` lines beside the key builder.
+order.
+
+A write slot writes up to one entry in each bank of a region. The update
+engine loads the slot's entries, each at its physical bank and row, into one
+of two staging sets in ``ila_write_slots`` and then asks for the slot. The
+arbiter's grant sends a marker (the set and its bank mask) down two
+``ila_delay`` lines beside the key builder. At cycle 4 the marker fires the
+set's TCAM writes, and at cycle 11 its action writes, after which the set is
+free again. The two sets are used in turn, and a set takes new loads only
+after its action writes have fired, so a slot's data cannot change between its
+grant and its last use even when the next slot is granted first. The staging
+sets hold 11,424 data flops (2 x 8 x 714) and 21 control flops.
+
+The commit change carries its two ranges as absolute positions and its region.
+``ila_commit_convert`` turns each range end into a (row, bank) pair inside
+the region in three registered stages: the offset from the region's first
+position, the row as a multiply by a 17-bit reciprocal of the bank count
+(``bank_quotient`` in ``ila_pkg``, exact below 13,107 for every count up to
+eight), and the bank as the remainder. No divide is used. Bank *k* of the
+region then applies a range from (*e1*, *k1*) to (*e2*, *k2*) to its rows
+*e1* + (*k1* > *k*) to *e2* - (*k* > *k2*), and a bank outside the region is
+left alone. The result's entry is the physical index of the winning
+(row, bank) pair, and the action fetch reads only that bank's part.
 
 The arbiter counts lookups between acceptance and the result transfer and
 accepts a new one only while fewer than 15 were outstanding at the end of the
@@ -86,8 +111,8 @@ the result ready. Fifteen is one more than the pipeline depth, which keeps
 full rate with a ready result port and drains the backlog of a stall at once.
 The result queue therefore needs no more than 16 entries.
 
-Write slots are spaced at least 16 cycles apart. A waiting write takes the
-slot whether or not a lookup is offered, so writes progress under a full lookup
+Write slots are spaced at least 16 cycles apart. A waiting slot is granted
+whether or not a lookup is offered, so writes progress under a full lookup
 load.
 
 Key construction
@@ -156,19 +181,26 @@ cycle per entry after its command is taken. The counting pass runs the fields
 one after another at about two cycles per level visited in the recursion. In
 ``make test-rule_expander`` the longest single field counts for 97 cycles
 (prefix) and the longest rule for 166 cycles, so a rule of three such fields
-would count for about 300 cycles. With one entry write in 16 cycles, the count
-is hidden behind the writes of the previous rule when that rule has about 20
-entries or more.
+would count for about 300 cycles. With one write slot in 16 cycles, the count
+is hidden behind the writes of the previous rule when that rule takes about
+ten slots or more with its moves, which is about the average insert of the
+churn workload.
 
 Update engine
 -------------
 
-The update engine keeps the rule present map in flops with a summary level, so
-the search for a rule's neighbours is a priority encoder over the summary and
-one word, clamped to the command's region. The rule table (base and count per
-rule), two link tables (the next and previous present rule of every present
-rule) and the entry mirror (pattern, action and rule per entry) are one-port
-SRAMs that are trusted only where the present map marks the rule. Their read
+The update engine works in positions, the numbers that the specification
+gives a region's entries in priority order, and converts a position to its
+physical bank and row only where an entry is loaded into a staging set. A
+region's positions cover the same numbers as its physical entries, so the
+present map, the rule table, the free counts and the region clamps are the
+same as they would be without the interleaving. The update engine keeps the
+rule present map in flops with a summary level, so the search for a rule's
+neighbours is a priority encoder over the summary and one word, clamped to the
+command's region. The rule table (base and count per rule), two link tables
+(the next and previous present rule of every present rule) and the entry
+mirror (pattern, action and rule per position) are one-port SRAMs that are
+trusted only where the present map marks the rule. Their read
 data returns two cycles after the request, and a write is seen by a read
 requested in the next cycle. The mirror exists because the TCAM macros have no
 read port, so a moved entry is rewritten from its copy. Per-bank free counts
@@ -178,12 +210,37 @@ An insert that fits its gap is placed near its own rule number, which keeps
 blocks near their natural positions and the free entries spread over the
 region. Otherwise the planner walks the blocks on both sides of the gap
 through the link tables, one rule-table read and one link read per block, and
-costs the upward and the downward split of the shortfall. The mover then moves
-each block of the cheaper chain once by its full displacement, farthest first,
-with min(d, m) entry writes and one commit change per block. The rule's
-entries are written through the write slots and committed together. The links
+costs the upward and the downward split of the shortfall in write slots. A
+block's slot count, ceil(min(d, m) / b), is a reciprocal multiply in a stage
+of its own, and the walk ends only once the last block's slots are summed. The
+mover then moves each block of the cheaper chain once by its full
+displacement, farthest first, with min(d, m) entry writes packed b to a slot
+and one commit change per block after its last slot has been granted. The
+rule's entries are loaded b to a slot in the same way and committed together. The links
 of the new rule and its neighbours are written at the insert and repaired at a
 delete, so no step searches a RAM.
+
+Write slots of the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block's first target position is converted once, in three registered stages
+(offset in the region, row by ``bank_quotient``, bank as the remainder), and
+every following position steps one bank on and wraps to the next row after
+the region's last bank. The engine loads up to b entries into the fill set,
+one per cycle, and asks for the slot after the b-th load or the block's last
+one, so no slot holds entries of two blocks.
+
+The entry mirror is four ``ila_sram_sp`` parts of 2,048 words, and position
+*p* is word *p* / 4 of part *p* mod 4. Consecutive positions therefore fall in
+different parts. The mover issues one mirror read per cycle, up to four copies
+ahead of their loads, and each copy is written back to the mirror at its
+target position as it is loaded. A read gives way to a mirror write of the
+same part in the same cycle. In a block whose source and target positions
+would put the write and the read of every cycle on one part, the writes wait
+one more cycle, which puts them on different parts. A full slot of eight
+moved entries is ready nine cycles after the previous grant when nothing
+stalls, well inside the 16 cycles between slots. Each part holds its last read
+word until it is read again, which the read-ahead relies on.
 
 Stages
 ~~~~~~
@@ -256,11 +313,10 @@ never meet on a port. The occupied count of ``STATUS`` changes at the commit
 change of an insert or a delete, and the free counts that the FULL check reads
 at the bookkeeping. Reset empties both stages and the order queue.
 
-On the churn workload the unit measures 16.7 to 16.8 cycles per entry write
-on five seeds (``make test-update_engine_rate``), against the minimum of 16
-that the write-slot spacing allows. An insert there costs 42.8 to 56.8 entry
-writes on average, most of them moves, and on one of the seeds this puts the
-command rate below the target of the specification.
+On the churn workload the unit measures 101.0 to 136.6 cycles per command on
+ten seeds (``make test-update_engine_rate``), against the 450 of the
+specification's target. An insert there costs 42.3 to 57.7 entry writes on
+average, most of them moves, in 9.0 to 12.3 write slots.
 
 Commands and registers
 ----------------------
@@ -299,11 +355,11 @@ Memories
      - ``ila_tcam_macro`` behind ``ila_tcam_bank``, a cell of its timing
        abstract in synthesis
    * - Action table
-     - 8,192 x 64
-     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+     - 8 parts of 1,024 x 64, one per bank
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis (16 macros)
    * - Entry mirror
-     - 8,192 x 717
-     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
+     - 4 parts of 2,048 x 717, by position
+     - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis (76 macros)
    * - Rule table
      - 8,192 x 27
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
@@ -311,8 +367,11 @@ Memories
      - 2 x 8,192 x 14
      - ``ila_sram_sp``, ASAP7 fakeram macros in synthesis
    * - Commit vector
-     - 8,192 bits
+     - 8 slices of 1,024 bits
      - Flops in the match resolver
+   * - Staging sets
+     - 2 x 8 x 714 bits
+     - Flops in ``ila_write_slots``
    * - Result queue
      - 16 x 128
      - Flops through ``ila_fifo``
@@ -330,9 +389,9 @@ write presented in cycle *n* affects only searches presented after cycle *n*.
 The output of a bank that is not searched in cycle *n* may hold an earlier
 vector or take any value in cycle *n* + 2. The match resolver keeps the rules
 of other profiles out of a lookup without help from the macro. It carries the
-lookup's bank enables for four stages and clears the hit of every bank outside
-the region in cycle 8, after that bank's own reduction, which costs one gate
-per bank rather than one per entry. The resolver asserts that every reported
+lookup's bank enables for three stages and clears the hits of every bank
+outside the region in cycle 7, together with the commit slice and before any
+reduction, so no comparison across banks ever sees an unsearched bank. The resolver asserts that every reported
 hit lies in a bank of the lookup's region. The macro model returns zeros from
 an unsearched bank by default and holds its last vector or gives random bits
 when the testbench passes ``+tcam_idle=hold`` or ``+tcam_idle=random``.

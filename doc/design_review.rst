@@ -8,7 +8,10 @@ the RTL was written. A second reading of the plan later added D1 to D3. The
 command overlap of the update engine, which plans a command while the previous
 insert writes, was reviewed the same way before its RTL was written and added
 O1 to O4. A reading of the specification against the RTL added A1, which was
-fixed in the RTL and shown failing on the earlier RTL. The last column names the test or run that covers the case.
+fixed in the RTL and shown failing on the earlier RTL. The interleaved order
+and the wide write slots were reviewed the same way before their RTL was
+written and added I1 and I2. The last column names the test or run that
+covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -82,19 +85,25 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        from above still cost 120 to 450 moves per insert, because free
        entries drifted to one end of the region. A rule is now placed near its
        own rule number, and a chain takes the cheaper of the upward and
-       downward split, which brings an insert to 42.8 to 56.8 entry writes
-       on average on the five seeds of ``make test-update_engine_rate``.
-     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``
-       (a listed known failure, seed 11 misses one million commands a
-       second)
+       downward split, which brought an insert to 42.8 to 56.8 entry writes
+       on average on the five seeds that ``make test-update_engine_rate`` ran
+       before write slots carried several entries.
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``.
+       A moved block is now costed and written in write slots of up to one
+       entry per bank, and the planner compares the two splits by slots. The
+       rate test runs the churn on ten seeds and prints, for each, the cycles
+       per command and the write slots and entry writes per insert: 101.0 to
+       136.6 cycles per command, against 355.4 to 483.2 with one entry per
+       slot on the same seeds.
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
      - moderate
      - A reduced configuration (``ILA_SMALL_TABLE``) narrows the key and the
        action and shortens the write spacing for the proofs.
-     - ``make formal-ordering`` (order bounded at 32 cycles, atomicity at
-       25, write spacing proven unbounded), ``make test-ordering``
+     - ``make formal-ordering`` (bounded order, reference, atomicity and
+       region tasks, and the write-spacing proof, on the reduced table),
+       ``make test-ordering``
    * - R8
      - Neighbour and free-entry searches cross region edges, so a rule of
        profile 0 is placed in a bank of profile 1 and hit by its lookups.
@@ -175,8 +184,8 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        completions that drains in command order, so the next insert is
        planned while the previous one writes. The gain is measured on the
        churn before and after the change, not derived.
-     - ``make test-update_engine_rate`` (five seeds, seed 11 a listed known
-       failure), ``make test-top_churn_s1`` to ``_s3``,
+     - ``make test-update_engine_rate`` (ten seeds), ``make
+       test-top_churn_s1`` to ``_s3``,
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
        reset_both_stages_busy), ``make test-top_overlap_cplfull``,
        ``make test-top_overlap_reset``
@@ -193,5 +202,50 @@ fixed in the RTL and shown failing on the earlier RTL. The last column names the
        zeros, ones, random or held vectors), ``make
        test-top_region_isolation`` (``+tcam_idle=hold``), ``make
        test-top_region_isolation_random`` (``+tcam_idle=random``), ``make
-       formal-ci`` (``HitInRegion_A`` and ``DisabledMiss_A`` of the atomicity
-       task, with unsearched banks giving any value in every cycle)
+       formal-ordering-region`` (``HitInRegion_A`` on two regions, in ``make
+       formal-ci``), ``make formal-ordering-atomic`` (``HitInRegion_A`` and
+       ``DisabledMiss_A``, in ``make formal``), both with unsearched banks
+       giving any value in every cycle
+   * - I1
+     - One staging register per bank is reloaded while the previous slot is
+       in flight. Slot A writes positions 1000 to 1007 and is granted in cycle
+       100. Its TCAM writes fire in cycle 104 and its action writes in about
+       cycle 111, but slot B (1008 to 1013) is loaded into the same registers
+       from cycle 101. Banks 0 to 5 then write B's patterns in cycle 104, and
+       the rule's commit change makes stale entries valid with the new
+       action. In a chain, the data of block *j* - 1 lands in the old
+       positions of block *j* while they are still valid. At the four-cycle
+       spacing of the proofs the next slot is granted before the previous one
+       fires.
+     - serious
+     - Two staging sets are used in turn, and the slot marker carries the
+       set index. A set is reloaded only after its marker has fired at the
+       action stage, and the engine asks for a slot only once its set is
+       loaded.
+     - ``make test-write_slots`` (back-to-back slots at spacings of 16 and 4
+       cycles, reset between staging and firing),
+       ``make test-top_slot_spacing``, ``make test-top_slot_reset``,
+       ``make test-top_churn_s1`` to ``_s3``, ``make formal-ci``
+       (``make formal-ordering-reference``, with slots of up to two entries
+       from both staging sets)
+   * - I2
+     - The resolver orders hits as entry × 8 + bank, but masks the banks
+       outside the lookup's region per bank, after each bank's own group
+       reduction. Profile 0 owns banks 0 to 3 and profile 1 banks 4 to 7.
+       Bank 5 is not searched and holds its last hit vector, with entry 0 set
+       on a committed rule of profile 1. A lookup of profile 0 that hits entry
+       1 of bank 2 is reduced in group 0 to entry 0 of bank 5 and returns
+       profile 1's action. The proofs had one region and could not show it.
+     - serious
+     - The resolver stays bank-major. Each bank has its own commit slice, and
+       its region mask is applied before any reduction. The last stage picks
+       the lowest (row, bank) pair among the winners of the region's banks. A
+       commit change's position range from (*e1*, *k1*) to (*e2*, *k2*) is
+       applied in bank *k* of the region to rows *e1* + (*k1* > *k*) to
+       *e2* - (*k* > *k2*).
+     - ``make test-match_resolver`` (two regions with idle banks holding
+       their last hit vector, random hit vectors), ``make
+       test-top_region_isolation``, ``make
+       test-top_region_isolation_random``, ``make test-top_slot_regions``,
+       ``make formal-ordering-region`` (two regions of one bank, in ``make
+       formal-ci``)
