@@ -4,9 +4,10 @@ Illescas-ACL verification
 The block is verified against its interface specification by simulation and
 by proofs at reduced sizes. The Python transaction-level model in
 ``dv/model`` implements the four range encodings, the expansion case tables,
-first-match semantics, placement and the command and register behaviour. It
-writes the case files of the top-level tests, with every expected result,
-completion and register value, and the top-level testbench replays them on
+first-match semantics, placement in the interleaved order, the write slots of
+every command and the command and register behaviour. It writes the case
+files of the top-level tests, with every expected result, completion, register
+value and count of write slots, and the top-level testbench replays them on
 ``ila_top`` under random gaps and backpressure. The hardest units also have
 testbenches of their own, whose expected values come from a reference model
 inside the testbench or from the Python model. Every test starts from random
@@ -27,7 +28,10 @@ Tests
      - The model's encodings and expansions against the worked examples of
        the specification and against brute force at small widths, the CGFE
        bounds against SRGE and DIRPE, placement, statuses and the case
-       generators
+       generators. The interleaved order is checked against a walk of the
+       priority order and the examples of the specification, result entries
+       in regions of every size, and the write slots, entry writes and split
+       costs of inserts counted in slots.
    * - ``test-range_encoder``
      - Every mode on corner and random values against a reference encoder,
        with the encoder's own checks of each mode's code
@@ -35,25 +39,62 @@ Tests
      - Key word selects, range sources, bank enables and disabled profiles
        with profile changes every cycle
    * - ``test-search_arbiter``
-     - Write spacing, the limit of outstanding lookups, commit changes
-       beside lookups, result backpressure, commit changes held for waiting
-       profile writes with the window drained after nine cycles of hold
+     - Write spacing, slot markers of one to eight banks from both staging
+       sets, the limit of outstanding lookups, commit changes beside lookups,
+       result backpressure, commit changes held for waiting profile writes
+       with the window drained after nine cycles of hold
+   * - ``test-write_slots``
+     - Both staging sets against a model of the sets, with the marker delays
+       of the top or up to four cycles longer. Random slot sizes, load gaps
+       and grant delays, and full slots back to back at spacings of 16 and 4
+       cycles, where at 16 every grant must follow the one before by exactly
+       16 cycles. Reset while a set is loaded and in every cycle between a
+       grant and its action writes, after which nothing may be written. The
+       test fails unless slots of every size from one to eight banks occur,
+       both sets are in flight together and a set is loaded while the other
+       is in flight.
    * - ``test-tcam_bank``
      - Writes, searches and the compare-in-the-key-cycle rule of the macro
    * - ``test-match_resolver``
-     - Priority across 8,192 hits with commit changes in the lookup's slot,
-       at full and reduced table size, and bank enables, with the banks that
-       are not searched giving zeros, ones, random or held vectors
+     - Commit changes through ``ila_commit_convert`` into the resolver,
+       against a reference that places positions by division. Every position
+       of regions of 1, 3, 5, 7 and 8 banks against a later or an earlier one,
+       ranges across rows and ranges that leave banks of the region empty, a
+       clear and a set in one change, a change beside a lookup, and two
+       regions side by side whose idle banks hold their last hit vector with
+       committed entries. Then 50,000 random slots with random enables and
+       resets, the banks that are not searched giving zeros, ones, random or
+       held vectors. Every converted change and the commit vector are
+       compared in every cycle. The reduced table runs regions of one and two
+       banks.
    * - ``test-action_fetch``, ``test-result_queue``, ``test-fifo``
-     - Action reads beside writes, in-order results under stalls, queue flags
+     - Action reads beside write slots that write every part in one cycle,
+       with the RAM model and with the macro tiling, in-order results under
+       stalls, queue flags
    * - ``test-rule_expander``
      - Random 16-bit rules in all modes, the cross product, statuses,
        discard and back-to-back rules under backpressure, against the model
    * - ``test-rule_expander_w8``, ``test-rule_expander_w4``
      - Every range at 8 and 4 bits in all seven modes against the model
-   * - ``test-update_engine``, ``test-update_engine_rate``
+   * - ``test-update_engine``
      - Placement, move chains in both directions, chains to region edges,
-       refusals and the command rate on a churn, against a placement model
+       refusals, the placement policy and the overlap cases, against a
+       placement model and the Python model. Directed write-slot cases in
+       regions of three and five banks cover a rule that fills one slot and
+       one that crosses a row, a block moved by less and by more than its
+       size, a tie by slots, a downward split that is cheaper in slots, a
+       chain whose targets run across rows, chains to both ends of banks 5 to
+       7, and the largest rule of the budget into exactly its room. Dense
+       churns in regions of one, three, five and seven banks and a churn of
+       the whole table follow. Every granted slot must be the reference's
+       next slot, land on free entries and follow the commit change of the
+       block before it. The test fails unless full slots occur in regions of
+       three, five, seven and eight banks.
+   * - ``test-update_engine_rate``
+     - The churn of the specification on the whole table, 4,000 commands on
+       each of ten seeds without backpressure. Each seed prints its cycles per
+       command and its write slots and entry writes per insert. A seed above
+       450 cycles per command, or one without its figures, fails the test.
    * - ``test-cmd_if``
      - Packet parsing, FORMAT cases, early statuses, the profile snapshot,
        intake held at four commands, reset inside a packet
@@ -73,7 +114,8 @@ Tests
        bits, on 4,000 random ranges and values per mode, the simulation twin
        of the expansion proof
    * - ``test-ordering``
-     - The lookup path on the 16-entry table with random writes and commit
+     - The lookup path and the write slots on the 16-entry table in the one-
+       and the two-region layout, with random loads, slots and commit
        changes, the simulation twin of the ordering proof
    * - ``test-top_<case>``
      - Case files of the model replayed on ``ila_top`` (table below)
@@ -211,6 +253,42 @@ high.
        lookups of all four profiles are spread over them, then 220 inserts
        with move chains in one bank of that profile under a steady stream of
        such writes
+   * - ``slot_full``
+     - Slots that write every bank of the region, in regions of 1, 2, 3, 5,
+       6, 7 and 8 banks. Each region takes a rule of *b* entries at its first
+       number, one of 2\ *b* at its last, one of *b* + 1, a rule that moves its
+       neighbour by exactly *b* entries, and another of 2\ *b*.
+   * - ``slot_block_move``
+     - A block of 60 entries at the top of regions of three and five banks,
+       moved up and then down by 1, *b* - 1, *b*, *b* + 1, 59, 60, 61 and
+       2\ *b* + 1 entries under lookups aimed at it, with a result-port stall
+       of 400 cycles in one turn
+   * - ``slot_wrap``
+     - Move chains of three or more blocks of 12 entries whose blocks start
+       in different banks of a row, in regions of five and three banks, with
+       a moved block deleted in every other turn
+   * - ``slot_edges``
+     - Rules at both edges of adjacent regions of three banks and a region of
+       two, then inserts that pile blocks against the edges until every
+       profile's rules reach both ends of its region
+   * - ``slot_regions``
+     - The same edge runs on two profiles in adjacent regions of one and
+       three, five and three, and seven and one banks
+   * - ``slot_reset``
+     - Reset 0 to 33 cycles after the first write slot of an insert, with
+       and without a move chain, in regions of four banks and one bank. A
+       transfer on every port follows in the first cycle after reset, then
+       lookups that must miss the old rules and the rule inserted again as in
+       an empty table.
+   * - ``slot_largest``
+     - A rule of the whole reset budget (900 entries) into regions of three,
+       one and four banks with exactly that many free entries, inserts
+       refused FULL after it, and the rule again at the region's first number
+   * - ``slot_spacing``
+     - Rules of 900, 870, 841 and 900 entries in eight banks, each entry
+       looked up while it is written, then each rule deleted under the same
+       lookups. At least 437 write slots must follow the one before by exactly
+       16 cycles.
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
@@ -229,7 +307,16 @@ interface specification fixes at the ports:
 * write and read requests taken exactly when the register rules allow, read
   responses in the next cycle, write responses in the next cycle outside
   the profile registers, and 2 to 10 cycles after the write for a profile
-  register.
+  register,
+* the write slots between two points at which the case waits for the block
+  to drain, counted as the cycles in which ``lookup_tready_o`` is low below
+  the limit of 15 lookups, equal to the model's count for that stretch.
+
+A write slot in a cycle at the limit of 15 lookups cannot be seen at the
+ports, so a stretch with such cycles is checked against the bounds that they
+allow. A stretch cut by a reset may hold fewer slots than the model gives but
+never more. Every case prints the number of slots that followed the one
+before by exactly 16 cycles, and ``slot_spacing`` fails below its threshold.
 
 The protection inputs ``axil_awprot_i`` and ``axil_arprot_i`` take random
 values in every cycle.
@@ -285,33 +372,38 @@ it at that version. The test fails when a count is below its threshold.
      - Different actions among results with hit set. Every inserted rule
        carries its own action.
      - 200
-     - 426
+     - 388
    * - Winner moved in flight
      - Results whose window holds a command that moves the block of the key's
        winner before that command
      - 1,000
-     - 11,205 (3,596 differ from the result before the change)
+     - 2,773 (543 differ from the result before the change)
    * - Winner inserted in flight
      - Results whose window holds an insert of the key's winner after it
      - 200
-     - 12,919 (343 differ)
+     - 3,049 (73 differ)
    * - Winner deleted in flight
      - Results whose window holds a delete of the key's winner before it
      - 200
-     - 3,045 (37 differ)
+     - 929 (110 differ)
    * - Between two commit changes
      - Results that equal no whole-version result of their window and match
        only a state inside one command's move chain
      - 1
-     - 278
+     - 49
    * - Misses
      - Results with hit low
      - 5% of results
-     - 17,096 of 62,102 results
+     - 3,891 of 17,598 results
 
 The measured counts are those of ``make test-top_stress`` in the instrumented
-run of ``make coverage``, which simulated 290,755 cycles. A result counts once
-for each kind of change in its window. Two results that both fall inside one
+run of ``make coverage`` on the current RTL, which simulated 79,735 cycles.
+The earlier RTL, with one entry per write slot, took 290,755 cycles for the
+same test and gave 11,205, 12,919, 3,045 and 278 results in the four change
+counts. Because commands now finish about three times sooner, fewer lookups
+fall inside each command's window, so every change count dropped, and all
+stay above their thresholds. A result counts once for each kind of
+change in its window. Two results that both fall inside one
 command's move chain are accepted in either order, because the model does not
 order the commit changes of one chain.
 
@@ -365,8 +457,9 @@ Block requirements
        filled, and a rule across a bank boundary.
    * - Action table of 8,192 × 64 bits
      - ``action_fetch``, ``priority``
-     - Action reads beside writes. At the top, actions of all ones and of
-       the top bit alone at entries 0, 4095 and 8191.
+     - Action reads beside write slots that write all eight parts in one
+       cycle. At the top, actions of all ones and of the top bit alone at
+       entries 0, 4095 and 8191.
    * - Lookups on a 512-bit stream with a 32-bit tag, results in order
      - every top-level case, ``priority``
      - Payload held until the transfer, tag returned, results in acceptance
@@ -398,24 +491,29 @@ Block requirements
        a move
      - ``update_engine``, ``ordering``, ``formal-ci``, ``back2back``,
        ``delete_chain``, ``overlap_o1`` to ``overlap_o3``, ``stress``,
-       ``stall_update``
-     - Placement and moves against a placement model, the atomicity proof on
-       the 16-entry table, and at the top every result within the versions
-       that its window allows, with lookups aimed at moved, inserted and
-       deleted rules
+       ``stall_update``, ``slot_block_move``, ``slot_wrap``, ``slot_reset``
+     - Placement, moves and write slots against a placement model, the
+       reference task of the ordering proof on the 16-entry table, and at the
+       top every result within the versions that its window allows, with
+       lookups aimed at moved, inserted and deleted rules
    * - Search arbiter gives table writes at most one cycle in sixteen
-     - ``search_arbiter``, ``formal-ci``, every top-level case
-     - Spacing proven unbounded on the small table. At the top, every cycle
-       in which ``lookup_tready`` is low below the limit must be 16 or more
-       cycles after the previous one.
+     - ``search_arbiter``, ``write_slots``, ``formal-ci``, ``slot_spacing``,
+       every top-level case
+     - The spacing task of the ordering proof on the small table. Full slots
+       back to back granted exactly 16 cycles apart by ``write_slots``. At
+       the top, every cycle in which ``lookup_tready`` is low below the limit
+       must be 16 or more cycles after the previous one, and
+       ``slot_spacing`` needs 437 slots at exactly 16.
    * - Pipelined priority tree across 8,192 hits
      - ``match_resolver``, ``priority``, ``region_isolation``,
-       ``region_isolation_random``, ``formal-ci``
-     - Every entry alone and with a lower entry of its group, priority
-       across banks, commit changes in a lookup's slot. At the top, the
-       banks of other profiles masked whatever hits they give. On the small
-       table, proven to the atomicity bound with unsearched banks giving any
-       value in every cycle.
+       ``region_isolation_random``, ``slot_regions``, ``formal-ci``
+     - Every position of regions of 1, 3, 5, 7 and 8 banks against a later
+       and an earlier one, the lowest (row, bank) pair across banks, commit
+       ranges applied per bank, commit changes in a lookup's slot, and idle
+       banks holding committed hits. At the top, the banks of other profiles
+       masked whatever hits they give. The region task of the ordering proof
+       runs two one-bank regions on the small table with unsearched banks
+       giving any value in every cycle.
    * - Action fetch and in-order result queue
      - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``
      - In-order results under stalls, latency after a stall
@@ -434,7 +532,8 @@ Block requirements
        churn
      - ``churn_s1`` to ``churn_s3``, ``update_engine_rate``
      - Completions with status OK over the measurement window at 450 MHz.
-       ``update_engine_rate`` is in the known-failing list of the Makefile.
+       ``update_engine_rate`` runs the churn on ten seeds and fails when any
+       seed takes more than 450 cycles per command.
    * - CGFE never needs more entries than DIRPE at its chunk or SRGE
      - ``model``, ``churn_s1`` to ``churn_s3``, ``rule_expander_w8``
      - Every 8-bit range at chunks 1, 2 and 4 and random 16-bit ranges in
@@ -447,9 +546,11 @@ Block requirements
      - Complete for every mode
    * - Proof of commit atomicity and in-order results on a 16-entry table,
        with the bound depth
-     - ``formal-ci``
-     - Atomicity to depth 25, order and the limit of 15 outstanding lookups
-       to depth 32
+     - ``formal-ci``, ``formal-ordering``
+     - Order and the limit of 15 outstanding lookups to depth 32, the
+       reference result to depth 25 and the two-region layout to depth 29 in
+       ``formal-ci``. The tracked-rule properties of the ``atomic`` task, to
+       depth 25, run only in ``make formal``.
    * - Model invariants: match exactly when in range, first match equal to
        the rule set before or after each committed update in commit order,
        CGFE at chunk 1 equal to SRGE
@@ -475,13 +576,15 @@ Block requirements
      - Every ready and valid output low from the assertion of ``rst_ni``
        until the block leaves reset, checked in every cycle
    * - Reset in mid-traffic, and an access in the first cycle after it
-     - ``reset``, ``overlap_reset``, ``stall_update``, ``gls-rtl``,
-       ``cmd_if``, ``reg_block``, ``search_arbiter``, ``result_queue``
-     - Reset with lookups, a command, an entry write and a profile write in
-       flight, and in ``stall_update`` with 15 lookups held by a result-port
-       stall. The testbench fails unless a lookup, a command header, a
-       register write and a register read are all taken in the first cycle
-       after reset.
+     - ``reset``, ``overlap_reset``, ``stall_update``, ``slot_reset``,
+       ``gls-rtl``, ``cmd_if``, ``reg_block``, ``search_arbiter``,
+       ``result_queue``, ``write_slots``
+     - Reset with lookups, a command, a write slot and a profile write in
+       flight, in ``stall_update`` with 15 lookups held by a result-port
+       stall, and in ``slot_reset`` and ``write_slots`` between a slot's
+       staging and its writes. The testbench fails unless a lookup, a
+       command header, a register write and a register read are all taken in
+       the first cycle after reset.
    * - Error handling of commands
      - ``status``, ``header``, ``overlap_o3``, ``cmd_if``
      - See the status code row of the next table
@@ -524,6 +627,14 @@ Interface specification
      - every top-level case, ``priority``, ``region_isolation``,
        ``region_isolation_random``
      - The whole 128-bit result beat, reserved bits included
+   * - Results, entry field
+     - ``model``, ``match_resolver``, ``priority``, ``slot_full``,
+       ``slot_edges``, ``slot_regions``, every top-level case
+     - The physical index of the lowest committed matching position,
+       predicted by the model and compared in full at the top. The model's
+       index is checked against a walk of the priority order in regions of
+       every size, and the resolver's against a reference that converts
+       positions by division.
    * - Key construction and key word selects
      - ``key_builder``, ``fields``, ``edges``
      - Every select class, unused encoded words and zero selects at zero
@@ -558,14 +669,39 @@ Interface specification
    * - Profile snapshot and intake
      - ``cmd_if``, ``write_offset``, ``regs_pair``, ``overlap_cplfull``
      - The snapshot at the header cycle, intake stopped at four commands
-   * - Table and placement, insert placement
+   * - Table and placement
+     - ``model``, ``match_resolver``, ``update_engine``, ``slot_full``,
+       ``slot_edges``, ``slot_regions``, ``region_isolation``
+     - The position of every entry in its bank and row, in the model against
+       a walk of the priority order and the table of the specification, in
+       the resolver's reference on regions of 1, 3, 5, 7 and 8 banks, and in
+       the engine's reference for every load. At the top, rules at both ends
+       of adjacent regions of one, two, three, five and seven banks, and the
+       entry index of every result predicted by the model.
+   * - Insert placement
      - ``update_engine``, ``model``, ``back2back``, ``delete_chain``,
-       ``overlap_o1`` to ``overlap_o3``
-     - Entry indices of results and moves of completions, predicted by the
-       model
+       ``overlap_o1`` to ``overlap_o3``, ``slot_block_move``, ``slot_wrap``,
+       ``slot_largest``
+     - The placement policy, split costs in slots, a tie taken upward and a
+       downward split taken only when strictly cheaper, in the model's tests
+       and the engine's directed cases. Blocks moved by less and by more than
+       their size, and chains whose blocks start in different banks of a
+       row. At the top, the moves of every completion and the entry index of
+       every result predicted by the model.
+   * - Write slots
+     - ``write_slots``, ``update_engine``, ``search_arbiter``,
+       ``action_fetch``, ``ordering``, ``slot_full``, ``slot_spacing``,
+       ``slot_reset``, every top-level case
+     - Up to *b* writes per slot from the lowest target position, no slot
+       holding writes of two blocks, and a moved block's commit change after
+       its last slot and before the next block's first, against the engine's
+       reference. Both staging sets under back-to-back slots and resets. At
+       the top, the slot count between drain points against the model's
+       count, full slots in regions of 1, 2, 3, 5, 6, 7 and 8 banks, and 437
+       slots at the minimum spacing in ``slot_spacing``.
    * - Ordering and atomicity
-     - ``formal-ci``, ``ordering``, ``stress``, ``stall_update``, every
-       top-level case
+     - ``formal-ci``, ``ordering``, ``stress``, ``stall_update``,
+       ``slot_spacing``, every top-level case
      - Every result within the versions that its window allows, with the
        stress thresholds of `Top-level churn stress`_
    * - Registers, access rules
@@ -617,10 +753,23 @@ These requirements have no check, or are checked only in part:
 * At the top, ``lookup_tready_o`` is not checked to be low exactly when a
   write is waiting, because the testbench cannot see the waiting write.
   ``search_arbiter`` checks the rule exactly.
-* The ordering proofs are bounded at depths 25 and 32.
+* The ordering proofs are bounded, at 32 cycles for the order task, 25 for
+  the reference and atomic tasks and 29 for the two-region layout, and start
+  from an empty table. They reach only tables built by at most two write
+  slots, so a slot that reuses a staging set and every larger table are
+  checked only in simulation. The two regions of the region task have one
+  bank each.
+* At the top, the write slots between two drain points are counted exactly
+  only when no cycle between them is at the limit of 15 lookups, and before
+  a reset only an excess of slots is caught.
+* ``slot_full`` has no region of four banks. Full slots of four banks occur
+  only where ``slot_reset`` and ``slot_largest`` fill their four-bank
+  regions, and no check requires them.
+* No test sets a threshold on the spacing of the slots of move copies.
+  ``slot_spacing`` requires back-to-back slots of a new rule's own entries
+  only, and the copies show only in the command rate of the churn.
 * The rule expander's rate of one entry per cycle is not measured on its
   own.
-* ``update_engine_rate`` fails, as listed in the known issues of the README.
 
 Cover points
 ------------
@@ -634,7 +783,8 @@ The profile write against a command header spans two units and is bound into
 units. The covergroups read registered copies of the signals they sample, because
 Verilator 5.052 missed transfers when a covergroup sampled combinational
 signals directly at the clock edge. The cover properties written into the RTL
-with ``ILA_COVER`` are required to be hit as well.
+with ``ILA_COVER`` are required to be hit as well, and are listed in the
+second table.
 
 .. list-table::
    :header-rows: 1
@@ -680,12 +830,16 @@ with ``ILA_COVER`` are required to be hit as well.
        offered and not taken
    * - ``commit_in_lookup_slot``, ``commit_in_write_slot``
      - ``ila_search_arbiter``
-     - A commit change in the slot of a lookup or of an entry write
+     - A commit change in the slot of a lookup or of a write slot
    * - ``write_under_full_load``, ``write_held_by_spacing``,
        ``write_then_lookups``
      - ``ila_search_arbiter``
-     - An entry write taken while a lookup is offered, a write held by the
+     - A write slot taken while a lookup is offered, a slot held by the
        16-cycle spacing, lookups taken again in the cycle after a write slot
+   * - ``full_slot_write``, ``single_bank_write``
+     - ``ila_search_arbiter``
+     - A write slot taken that writes every bank, and one that writes a
+       single bank
    * - ``lookup_held_at_limit``
      - ``ila_search_arbiter``
      - A lookup offered while the limit of outstanding lookups is reached
@@ -724,12 +878,23 @@ with ``ILA_COVER`` are required to be hit as well.
      - ``ila_update_engine_move``
      - Blocks moved by one insert: 1, 2 to 3, 4 to 7, and 8 or more (a long
        chain)
+   * - ``full_move_slot``
+     - ``ila_update_engine_move``
+     - A slot of *b* moved copies in a region of more than one bank
+   * - ``wide_block_moved_less``, ``wide_block_moved_more``
+     - ``ila_update_engine_move``
+     - A block of more than *b* entries moved by less or by more than its
+       size, in a region of more than one bank
+   * - ``copies_wrap_banks``
+     - ``ila_update_engine_move``
+     - A copy to the last bank of a row followed by another copy of the same
+       block, which goes to the first bank of the next row
    * - ``reset_with_lookups``, ``reset_with_command``,
        ``reset_with_entry_write``, ``reset_with_register_write``,
        ``reset_with_result_stall``
      - ``ila_top``
      - ``rst_ni`` asserted while lookups are outstanding, a command is in
-       progress, an entry write waits, a profile write waits, or the result
+       progress, a write slot waits, a profile write waits, or the result
        port stalls
    * - ``lookup_first_cycle``, ``command_first_cycle``,
        ``register_write_first_cycle``, ``register_read_first_cycle``
@@ -742,6 +907,121 @@ with ``ILA_COVER`` are required to be hit as well.
    * - ``delete_under_lookups``
      - ``ila_top``
      - The commit change of a delete accepted while lookups are outstanding
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - ``ILA_COVER`` point
+     - Module
+     - Condition
+   * - ``c_intake_full``, ``c_format``, ``c_header_meets_cpl``
+     - ``ila_cmd_if``
+     - A header offered while intake is closed, a FORMAT command passed on,
+       a header taken in the cycle of a completion transfer
+   * - ``c_write_under_lookups``, ``c_limit_reached``, ``c_commit_held``
+     - ``ila_search_arbiter``
+     - A write slot taken while a lookup is offered, a lookup offered at the
+       limit of outstanding lookups, a commit change held for a waiting
+       profile write
+   * - ``c_two_sets_in_flight``, ``c_load_under_flight``
+     - ``ila_write_slots``
+     - Both staging sets granted and not yet written at the action stage, a
+       load into one set while the other is in flight
+   * - ``c_slots_at_spacing``, ``c_full_slot``, ``c_single_bank_slot``
+     - ``ila_write_slots``
+     - Two grants exactly ``WRITE_SPACING`` cycles apart, a slot of every
+       bank, a slot of one bank
+   * - ``c_region_of_three``, ``c_region_of_five``, ``c_region_of_seven``
+     - ``ila_commit_convert``, ``ila_match_resolver``
+     - A commit change in a region of three, five or seven banks
+   * - ``c_set_wraps_row``, ``c_set_last_row``
+     - ``ila_commit_convert``
+     - A converted set range whose ends lie in different rows, and one that
+       ends in the last row
+   * - ``c_commit_with_lookup``, ``c_clear_and_set``
+     - ``ila_match_resolver``
+     - A commit change beside a lookup, and one that clears and sets
+   * - ``c_set_wraps_to_first_bank``, ``c_set_part_empty``,
+       ``c_clear_part_empty``
+     - ``ila_match_resolver``
+     - A set range from the last bank of a row to the first bank of the next,
+       and a set or clear range that leaves a bank of its region without a row
+   * - ``c_idle_bank_hits``, ``c_row_before_bank``
+     - ``ila_match_resolver``
+     - Committed hits of a bank outside the lookup's enables dropped, and a
+       winning bank above the lowest bank with a hit, because its row is
+       lower
+   * - ``c_result_hit``, ``c_result_miss``
+     - ``ila_match_resolver``
+     - A hit and a miss
+   * - ``c_write_then_lookup``, ``c_hit_result``, ``c_full_slot_write``
+     - ``ila_action_fetch``
+     - A lookup that reads the row of its part written in the cycle before, a
+       hit, action writes to every part in one cycle
+   * - ``c_bypass_taken``, ``c_bypass_stalled``, ``c_deep_backlog``
+     - ``ila_result_queue``
+     - A result that meets an empty queue and is taken at once, the same
+       held by the port, 12 or more results queued
+   * - ``c_count_during_emission``, ``c_header_during_emission``,
+       ``c_refuse_during_emission``, ``c_both_banks_accepted``
+     - ``ila_rule_expander``
+     - The next rule counted, a header taken and a refusal made while a rule
+       emits, and both buffer banks holding accepted rules
+   * - ``c_write_waits``, ``c_write_refused``, ``c_write_applied``,
+       ``c_read_meets_write``
+     - ``ila_reg_block``
+     - A profile write waiting for commit changes in flight, a profile write
+       refused and one applied, a read and a write of one register taken in
+       one cycle
+   * - ``c_delete_commit_held``, ``c_insert_commit_held``,
+       ``c_move_commit_held``
+     - ``ila_top``
+     - The commit change of a delete, an insert or a move offered while a
+       profile write waits
+   * - ``c_plan_during_writes``
+     - ``ila_update_engine``
+     - The next command searching the table while an insert is at the head
+       of the order queue
+   * - ``c_queue_full``, ``c_delete_behind_insert``,
+       ``c_refusal_behind_insert``
+     - ``ila_update_engine_order``
+     - The order queue full, and a delete or a refusal queued behind an
+       insert
+   * - ``c_downward_split``, ``c_refusal_while_open``
+     - ``ila_update_engine_plan_stage``
+     - A downward split planned, and a header refused by its status while an
+       insert's bookkeeping is open
+   * - ``c_downward``, ``c_second_pass``, ``c_early_stop``
+     - ``ila_update_engine_plan``
+     - The downward split chosen, an upper chain walked again after it ran
+       past the region end, a lower walk stopped once its cost reached that
+       of the upward split
+   * - ``c_clamp_low``, ``c_clamp_high``
+     - ``ila_update_engine_plan``
+     - A new rule raised to the first position of its gap, or lowered to end
+       at the last
+   * - ``c_block_in_one_slot``, ``c_block_over_slots``,
+       ``c_lower_block_slots``
+     - ``ila_update_engine_plan``
+     - A block above the gap of two to *b* writes costed at one slot, one
+       costed at more than one slot, and a block below the gap costed in a
+       region of more than one bank
+   * - ``c_up_chain``, ``c_down_chain``, ``c_partial_move``
+     - ``ila_update_engine_move``
+     - The commit change of a block of an upper and of a lower chain, and a
+       block moved by less than its size
+   * - ``c_full_slot``, ``c_late_write``, ``c_read_yields``
+     - ``ila_update_engine_move``
+     - A slot of *b* copies in a region of more than one bank, a block whose
+       mirror writes lag one more cycle because they would meet its reads in
+       one part, and a mirror read held back by a write of the same part
+   * - ``c_commit_waits_for_room``, ``c_own_full_slot``,
+       ``c_own_entry_every_cycle``
+     - ``ila_update_engine_write_stage``
+     - A commit change held for completion room, a slot of a new rule's
+       entries in every bank of a region of more than one bank, and own
+       entries taken in two cycles in a row
 
 Formal proofs
 -------------
@@ -761,6 +1041,18 @@ resolver's masking. The encoder proof shows the range encoder's own checks of
 each mode's code for every value and mode at 16, 8 and 4 bits. The harnesses,
 their environments and the reasons for every bound are described in the
 *Formal proofs* and *Ordering and atomicity proof* READMEs.
+
+The ordering harness holds the lookup path as the top wires it, with the two
+staging sets, the commit converter and the per-bank action parts. One region
+covers both banks of eight entries, so positions interleave (position *p* is
+row *p* / 2 of bank *p* mod 2), and the harness's slot writer loads one or two
+entries and asks for the slot as early as the design allows, so slots reach
+the minimum spacing of four cycles. A reference task checks every result
+against the lowest live matching position of the harness's own table in
+position order. The region tasks give each of two profiles one bank and let
+the unsearched bank return any value. The ordering results below were
+obtained on the current RTL. The expansion and encoder results were obtained
+on the earlier RTL, whose expander and encoder have not changed.
 
 .. list-table::
    :header-rows: 1
@@ -785,24 +1077,40 @@ their environments and the reasons for every bound are described in the
      - 18 to 40
      - no counterexample, complete for the mode
      - ``make formal-ci``
-   * - In-order results and the limit of 15 outstanding lookups
+   * - In-order results and the limit of 15 outstanding lookups (``order``)
      - ``abc bmc3``
      - 32
-     - no counterexample
+     - no counterexample (850 s)
      - ``make formal-ci``
-   * - Commit atomicity and region isolation
+   * - Every result equal to the reference in position order (``reference``)
      - ``abc bmc3``
      - 25
-     - no counterexample
+     - no counterexample (688 s)
      - ``make formal-ci``
+   * - A hit only from the lookup's own region, two regions of one bank
+       (``region``)
+     - ``abc bmc3``
+     - 29
+     - no counterexample (356 s)
+     - ``make formal-ci``
+   * - Every result equal to the reference, two regions (``region_reference``)
+     - ``abc bmc3``
+     - 25
+     - no counterexample (443 s)
+     - ``make formal-ci``
+   * - Commit atomicity (``atomic``)
+     - ``abc bmc3``
+     - 25
+     - no counterexample (815 s)
+     - ``make formal-ordering-atomic``
    * - Write-slot spacing
      - ``abc pdr``
      - unbounded
      - proven
      - ``make formal-ci``
-   * - Reachability of five cover points
+   * - Reachability of six cover points
      - ``smtbmc bitwuzla``
-     - 28
+     - 30
      - all reached
      - ``make formal-ci``
    * - Range encoder checks at 16, 8 and 4 bits
@@ -816,19 +1124,24 @@ proof asserts that it ends by the longest expansion of its mode, so a depth
 past that point completes the proof for every range. The ordering tasks are
 bounded. At depth 32 the order task holds 15 lookups accepted back to
 back with all their results, and the first cycle at the limit of 15
-outstanding lookups. At depth 25 the atomicity task checks
-every lookup accepted up to cycle 9, which holds an insert, a move and a
-delete whose entry is written again, with lookups before, with and after each
-commit change.
+outstanding lookups. The bounded tasks start from an empty table and reach
+tables built by two slots, up to four entries, and a staging set is reused no
+earlier than cycle 16, so no checked lookup sees the entries of a reused set.
+Reuse and larger tables are covered by simulation only. The region task stops
+at depth 29 because each further step took about twice as long as the one
+before. The atomicity task runs only in ``make formal``, because every
+property it checks also follows from the exact result of the reference task.
+That follows from reading the two sets of properties and was not checked by a
+tool.
 
-CI runs ``make formal-ci``, which holds every task except the three chunk-1
-modes at 8 bits (``prefix``, ``srge`` and ``cgfe1``), which run in
-``make formal``. On a shared 8-core machine they took 1,456, 3,084 and 5,994
+CI runs ``make formal-ci``, which holds every task except the ordering
+``atomic`` task and the three chunk-1 modes at 8 bits (``prefix``, ``srge``
+and ``cgfe1``), which run in ``make formal``. On a shared 8-core machine they took 1,456, 3,084 and 5,994
 seconds, ``srge`` and ``cgfe1`` in an earlier run under a load average of 12
 to 18, made before the range encoder carried its checks. CI proves the
 chunk-1 modes at 4-bit fields only. On 2 jobs ``make -j 2 formal-ci`` took
-2,670 seconds of wall-clock time on the same machine under a load average of
-23 to 25, almost all of it in the ``order`` task.
+1,405 seconds of wall-clock time on the current RTL under a load average of
+7 to 10, most of it in the ``order`` and ``reference`` tasks.
 
 Every harness property is also a concurrent assertion of the same expression,
 and the Verilator tests ``expansion`` and ``ordering`` compile
@@ -872,12 +1185,16 @@ source line with its reason. A row names the file, the point and the text of
 the line, so a row follows its line when code above it moves, and the report
 fails on a row that matches no point.
 
-Every line and branch point of the RTL is covered, and every cover point is
-hit, with 13 points excluded. In the measured run 64 tests passed and one
-seed of ``test-update_engine_rate``, whose command rate is a known issue,
-failed and left no data of its failing run.
+The figures below come from ``make coverage`` on the earlier RTL, before
+the interleaved order and the write slots of several entries, which had no
+``ila_write_slots``, ``ila_commit_convert`` or ``ila_update_engine_mirror``
+and none of the tests ``write_slots`` and ``top_slot_*``. No coverage run of
+the present RTL is recorded here. In that run every line and branch point of
+the RTL was covered and every cover point was hit, with 13 points excluded.
+Of its tests, 64 passed, and one seed of ``test-update_engine_rate``, whose
+command rate is a known issue, failed and left no data of its failing run.
 
-.. list-table:: Points covered per RTL file, ``make coverage``
+.. list-table:: Points covered per RTL file on the earlier RTL, ``make coverage``
    :header-rows: 1
 
    * - RTL file
@@ -964,7 +1281,7 @@ failed and left no data of its failing run.
 
 ``make coverage`` is the instrumented run of the whole test list followed by
 the report. It prints the same pass and fail count as ``make test`` and can
-stand in its place, so a flow that runs it runs every test once. The
-instrumentation costs about 45% more processor time than ``make test``
-(22.8 against 15.4 minutes of user and system time on a run of 31 tests,
-both with ``JOBS=2 TEST_JOBS=2`` on a shared machine).
+stand in its place, so a flow that runs it runs every test once. On the
+earlier RTL the instrumentation cost about 45% more processor time than
+``make test`` (22.8 against 15.4 minutes of user and system time on a run of
+31 tests, both with ``JOBS=2 TEST_JOBS=2`` on a shared machine).

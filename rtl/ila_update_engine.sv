@@ -317,6 +317,12 @@ module ila_update_engine
   `ILA_ASSERT(a_commit_region,
               commit_valid_o |-> commit_o.region.first_bank <= commit_o.region.last_bank, clk_i,
               rst_ni)
+  `ILA_ASSERT(a_commit_set_in_region, commit_valid_o && commit_o.set.valid |-> inside_region(
+                                      commit_o.set.lo, commit_o.set.hi, commit_o.region), clk_i,
+              rst_ni)
+  `ILA_ASSERT(a_commit_clear_in_region, commit_valid_o && commit_o.clr.valid |-> inside_region(
+                                        commit_o.clr.lo, commit_o.clr.hi, commit_o.region), clk_i,
+              rst_ni)
   `ILA_ASSERT(a_entry_at_head, entry_ready_o |-> head_insert, clk_i, rst_ni)
 
   // table ownership
