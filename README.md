@@ -17,31 +17,32 @@ the known issues).
  lookup AXIS                                  command AXIS        completion AXIS
       |                                            |                     ^
       v                                            v                     |
- +----------------+   entry writes,      +---------------------------------+
+ +----------------+  slot requests,      +---------------------------------+
  | search arbiter |<--commit changes--+  | command interface               |
- +----------------+--+                |  +---------------------------------+
-      | lookups      |                |       | commands            ^
-      v              |                |       v                     |
- +----------------+  |                |  +------------------+       |
- | key builder    |  |                |  | rule expander    |       |
- | range encoders |  |                |  +------------------+       |
- +----------------+  |                |       | headers, entries    | completions
-      | key          |                |       v                     |
-      v              |                |  +---------------------------------+
- +----------------+  |                +--| update engine                   |
- | 8 TCAM banks   |<-+ entry writes      | plan stage, write stage, order  |
- | 1,024 x 320    |  |                   | queue, rule map, links, space,  |
- +----------------+  |                   | rule table and entry mirror     |
-      | hits         |                   +---------------------------------+
-      v              |
- +----------------+  |
- | match resolver |<-+ commit changes
- +----------------+  |
-      | entry        |
-      v              |
- +----------------+  |
- | action fetch   |<-+ action writes
- | 8,192 x 64 RAM |
+ +----------------+                   |  +---------------------------------+
+      | lookups, slot markers,        |       | commands            ^
+      | commit changes                |       v                     |
+      v                               |  +------------------+       |
+ +----------------+                   |  | rule expander    |       |
+ | key builder    |                   |  +------------------+       |
+ | range encoders |                   |       | headers, entries    | completions
+ +----------------+                   |       v                     |
+      | key                           |  +---------------------------------+
+      v                               +--| update engine                   |
+ +----------------+   +--------------+   | plan stage, write stage, order  |
+ | 8 TCAM banks   |<--| write slots  |<--| queue, rule map, links, space,  |
+ | 1,024 x 320    |   | two staging  |   | rule table and entry mirror     |
+ +----------------+   | sets         |   +---------------------------------+
+      | hits          +--------------+
+      v                      |
+ +----------------+          |
+ | match resolver |          |
+ +----------------+          | action writes
+      | entry                |
+      v                      |
+ +----------------+          |
+ | action fetch   |<---------+
+ | 8 x 1,024 x 64 |
  +----------------+
       | result
       v
@@ -56,11 +57,15 @@ the known issues).
                 interface, status and counters from the other units
 ```
 
-Lookups, entry writes and commit changes share one fixed pipeline of 14
-cycles. The search arbiter gives an entry write a slot of its own and lets a
-commit change share the slot of a lookup, and delay lines beside the key
-builder carry both to the TCAM banks, the match resolver and the action fetch,
-so every rule change reaches the table in order with the traffic. The design description is
+Lookups, write slots and commit changes share one fixed pipeline of 14
+cycles. The search arbiter gives a write slot a cycle of its own and lets a
+commit change share the cycle of a lookup. A slot's entries wait in one of two
+staging sets beside the banks, and its marker travels the pipeline to fire
+their TCAM writes at the search stage and their action writes at the action
+stage, so every rule change reaches the table in order with the traffic.
+Priority inside a region runs across its banks before it runs down them, so
+the consecutive positions of a block lie in different banks and one slot
+writes up to one entry in each bank of the region. The design description is
 `doc/design.rst`.
 
 ## Features
@@ -73,6 +78,8 @@ so every rule change reaches the table in order with the traffic. The design des
   define them, with both expansion case tables given in the specification.
 - Hitless insert and delete with a per-profile entry budget, placement in
   priority order with move chains, and one atomic commit per rule.
+- Priority order interleaved across the banks of a region, so a write slot
+  carries up to one entry per bank and a move chain costs few slots.
 - AXI4-Stream lookup, result, command and completion ports and an AXI4-Lite
   register port. The C register header is `sw/ila_regs.h`.
 
@@ -122,7 +129,7 @@ CI.
 | `make test` | Every unit and top-level test, each with its pass or fail mark, then the count | through `make coverage` |
 | `make test-<name>` | One test, for example `make test-top_churn_s1` | |
 | `make coverage` | Every test with coverage, then line, branch and cover-point figures of `rtl/` against 90% | yes |
-| `make formal-ci` | The ordering proofs and the expansion proofs except the three chunk-1 modes at 8 bits | yes |
+| `make formal-ci` | The ordering proofs except the atomicity task, and the expansion proofs except the three chunk-1 modes at 8 bits | yes |
 | `make formal`, `make formal-<group>-<task>` | Every proof, or one task | no |
 | `make mutants` | The deliberate test bugs of `flow/mutants.tsv`, each on a copy of the RTL against its test | yes |
 | `make gls-rtl` | The gate-level testbench and case on the RTL in Verilator | yes |
@@ -141,13 +148,13 @@ installed, because those have no Debian package that fits. The tools used are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
 
-A run of `.ci/run` on a fresh clone with an empty HOME took 1,406 s on an
-8-core machine that was also running two layouts: lint 3 s, elab 19 s,
-`make formal-ci` 257 s, mutants 584 s, `make gls-rtl` 20 s and the coverage
-run 523 s, with 64 tests passing and the one known failing test listed below.
-CI has not been timed as a whole on two cores. There `make formal-ci` took
-705 s and `make coverage` about 20 minutes, each on two jobs of a loaded
-machine.
+A run of `.ci/run` on a fresh clone with an empty HOME took 4,193 s on an
+8-core machine that was also running two layouts: lint 8 s, elab 32 s,
+`make formal-ci` 825 s, mutants 2,092 s, `make gls-rtl` 37 s and the coverage
+run 1,199 s, with all 74 tests passing. It used 300 minutes of processor
+time, so on two cores it would take about two and a half hours, past the
+two-hour limit of CI (see the known issues). CI has not been timed on two
+cores.
 
 ## Measured results
 
@@ -157,22 +164,53 @@ the specification fixes, on three seeds of 1,000 commands each after the fill.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9409, 0.9417, 0.9415 | `make test-top_churn_s1` to `_s3` |
+| Lookup rate under churn, table about 75% full | at least 15/16 (0.9375) per cycle | 0.9577, 0.9593, 0.9592 | `make test-top_churn_s1` to `_s3` |
 | Lookup latency, key to result | at most 16 cycles | 14 cycles on every result while the result port is ready | every top-level test, `make test-top_churn_s1` to `_s3` |
 | Latency once the result port is ready again after a stall | fixed latency | 14 cycles | `make test-top_stall` |
-| Mixed two-field rule commands under churn | at least one million a second | 1.007, 1.325 and 1.216 million (446.9, 339.7 and 370.2 cycles per command), no refusal | `make test-top_churn_s1` to `_s3` |
-| The same on the update engine's own churn, five seeds of 4,000 commands | at least one million a second | 0.943 million on seed 11 (477.3 cycles per command), 1.07 to 1.27 million on the other four | `make test-update_engine_rate` |
+| Mixed two-field rule commands under churn | at least one million a second | 3.455, 4.246 and 4.088 million (130.2, 106.0 and 110.1 cycles per command), no refusal | `make test-top_churn_s1` to `_s3` |
+| The same on the update engine's own churn, ten seeds of 4,000 commands | at least one million a second | 3.29 to 4.46 million (136.6 to 101.0 cycles per command), every seed above the target | `make test-update_engine_rate` |
 | CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn_s1` to `_s3` |
 | CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
-| First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows, 62,102 of them aimed at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
+| First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows, 17,598 of them aimed at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
 
-The churn spends 16.9 to 17.2 cycles per entry write against the 16 that the
-write-slot spacing allows. The update engine plans the next command while the
-previous insert writes, which took its own churn from 17.1 to 16.8 cycles per
-write on the same seeds. What is left of the command rate is set by the move
-writes of the placement, 56.8 writes per insert on seed 11 of the engine's
-churn, which needs about 454 cycles per command even at one write every 16
-cycles.
+The command rate was set by the move writes of the placement while a write
+slot carried one entry. With the priority order interleaved across a region's
+banks, a slot carries up to one entry per bank, and the same churn needs four
+to five times fewer slots. The tables below give the figures of the previous
+release's RTL (one entry per slot, chains costed in entry writes) and of the
+current RTL on the same seeds. On the top-level churn the model and the
+testbench count the write slots, and the testbench fails when the slots seen
+at the lookup port differ from the model's.
+
+| Seed | Before: cycles per command | Before: entry writes per insert | Now: cycles per command | Now: write slots per insert | Now: entry writes per insert |
+|---|---|---|---|---|---|
+| `make test-top_churn_s1` | 446.9 | not printed | 130.2 | 11.74 | 55.78 |
+| `make test-top_churn_s2` | 339.7 | not printed | 106.0 | 8.09 | 36.56 |
+| `make test-top_churn_s3` | 370.2 | not printed | 110.1 | 9.10 | 43.34 |
+
+| Seed of `make test-update_engine_rate` | Before: cycles per command | Before: entry writes (= slots) per insert | Now: cycles per command | Now: write slots per insert | Now: entry writes per insert |
+|---|---|---|---|---|---|
+| 11 | 477.3 (fails) | 56.8 | 136.6 | 12.14 | 56.44 |
+| 23 | 355.4 | 43.2 | 101.1 | 9.11 | 42.71 |
+| 37 | 356.2 | 42.8 | 101.0 | 8.98 | 43.54 |
+| 41 | 405.0 | 48.1 | 114.5 | 10.13 | 47.62 |
+| 53 | 420.3 | 49.6 | 124.6 | 10.91 | 49.28 |
+| 61 | 453.9 (fails) | 54.7 | 126.6 | 11.36 | 53.32 |
+| 73 | 398.3 | 47.0 | 112.6 | 9.94 | 46.34 |
+| 89 | 474.7 (fails) | 57.4 | 135.1 | 12.31 | 57.72 |
+| 97 | 483.2 (fails) | 57.9 | 130.2 | 11.74 | 55.33 |
+| 101 | 367.5 | 42.9 | 106.3 | 9.20 | 42.29 |
+
+The before figures of the engine were measured with the previous release's
+engine and testbench on the same seeds, outside the repository, and the
+before figures of the top-level churn are those of the previous release.
+Inserts and deletes alternate, so an insert has about twice the cycles per
+command. At 16 cycles a slot, the slots take about 94 of the 130.2 cycles per
+command of `make test-top_churn_s1` and 65 of 106.0 on `_s2`, so the write
+slots still set most of the rate. The rest goes to the counting pass of the
+rule expander and the planner's walk where they are not hidden behind the
+previous insert's slots. Neither was timed on its own per command, so which of
+the two sets that remainder is not measured.
 
 Beside the testbench's own latency check, `ila_top` carries assertions that
 every accepted lookup reaches the result queue exactly 14 cycles later with
@@ -199,16 +237,26 @@ checked against the model. A profile register write takes effect within nine
 cycles even under back-to-back deletes (`make test-top_profile_wait`), because
 commit changes wait while it waits.
 
+Eight slot tests (`make test-top_slot_<name>`) aim at the interleaved order
+and the wide write slots: full slots in regions of one to eight banks, blocks
+moved by less and by more than their size, chains whose blocks wrap across a
+region's banks, rules at the edges of adjacent three-bank regions, reset at
+every cycle from 0 to 33 after an insert's first slot, the largest rule that
+the default budget allows into a region with exactly that many free positions,
+and 437 back-to-back slots at the 16-cycle spacing with lookups on every entry
+they write. The testbench counts the write slots at the lookup port and
+compares them with the model in every test.
+
 The checks that the requirements set for the flow itself were measured in the
 CI run above:
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 400/400 line points, 545/545 branch points, 319/319 cover points, 13 points excluded by 12 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 29 killed, 1 waived (m039) | `make mutants` |
-| CI run time | about half an hour | 1,406 s | `.ci/run` (`make ci`) |
+| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
+| CI run time | about half an hour, never near the 120-minute limit on two cores | 4,193 s on eight cores, about 150 minutes estimated on two (missed) | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +828.1 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +593.8 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -220,8 +268,10 @@ and time):
 |---|---|---|
 | Encoded value matches an emitted string exactly when it lies in the range, every range and mode at 8-bit fields | no counterexample to the depth of the longest expansion of each mode, which completes the proof | `make formal-expander` |
 | The same at 4-bit fields, every mode | no counterexample to the longest expansion | `make formal-ci` |
-| In-order results and the 15-lookup limit on the 16-entry table | no counterexample to depth 32 | `make formal-ci` |
-| Commit atomicity on the 16-entry table, and a lookup's hit only from its own region while banks that are not searched give any value | no counterexample to depth 25 | `make formal-ci` |
+| In-order results and the 15-lookup limit on the 16-entry table, one region interleaved over two banks of eight | no counterexample to depth 32 | `make formal-ci` |
+| Every result equal to the lowest live matching position of a reference table, with slots of two entries at the minimum spacing | no counterexample to depth 25 | `make formal-ci` |
+| A lookup's hit only from its own region, two regions of one bank, the unsearched bank giving any value | no counterexample to depth 29, and every result equal to the reference to depth 25 | `make formal-ci` |
+| Commit atomicity on the 16-entry table | no counterexample to depth 25 | `make formal-ordering-atomic` (outside CI) |
 | Write-slot spacing | proven for every depth | `make formal-ci` |
 | Range encoder output of every mode, every input, at 16, 8 and 4 bits | proven | `make formal-ci` |
 
@@ -248,56 +298,61 @@ than estimated before that path fails.
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 382,095 | 373,889 | 96 | 8 | +828.1 | `make synth` |
+| `ila_top` | 456,064 | 410,611 | 104 | 8 | +593.8 | `make synth` |
 
-The run on the current RTL took 17 minutes in Yosys on two threads of a
-heavily loaded machine. The area includes the 96 RAM macros (3,354 um2 each).
-The worst path of the top runs from the input `cpl_tready_i`, with its 20%
-budget, through the command interface into the completion counter of the
-register block. The next runs from the synchronized reset through the update
-engine's write stage into a free-count register of its space tracker, with
-the reset tree estimate above.
-The worst path into a TCAM pin has +1,759.5 ps, and the worst from a TCAM hit
-vector to the resolver's hit register +1,649.5 ps.
+The run on the current RTL took 28.7 minutes, 26.5 of them in Yosys, on four
+threads of a machine that was also running four helpers' simulations, at
+1.9 GB. The area includes the 104 RAM macros (3,354 um2 each): 76 for the
+entry mirror, 16 for the eight action parts and 12 for the rule table and the
+link tables. The worst path of the top runs from the bank count register of
+the update engine's write stage through the reciprocal multiply of the mover
+into its row register. The worst path through the synchronized reset into a
+data pin has +1,046.1 ps with the reset tree estimate above. The worst path
+into a TCAM pin has +1,653.1 ps, and the worst from a TCAM hit vector to the
+resolver's hit register +1,649.5 ps.
 
-Units synthesized alone (`make synth SYNTH_DESIGN=<module>`) are listed below.
-The rows of the action fetch, match resolver, rule expander and update engine
-come from the hierarchical flow, the others from the earlier flat flow. These
-runs were not repeated on the current RTL. The register block and the action
-fetch have not changed since their runs, and the command interface only in
-its formatting. The search arbiter and the result queue have changed with the
-14-cycle pipeline, the match resolver with its region masking, the search
-arbiter and register block with the commit hold behind a waiting profile
-write, and every unit with a renaming of checks and signals. The full-top run
-above holds every unit as it is now.
+The same run gives the worst setup slack of every unit inside the full top.
+
+| Unit in `ila_top` | Worst setup slack (ps) |
+|---|---|
+| `u_search_arbiter` | +1,501.5 |
+| `u_key_builder` | +1,688.5 |
+| `u_match_resolver` | +1,490.2 |
+| `u_action_fetch` | +1,756.3 |
+| `u_result_queue` | +1,452.0 |
+| `u_cmd_if` | +1,421.8 |
+| `u_rule_expander` | +1,145.6 |
+| `u_update_engine` | +593.8 |
+| `u_reg_block` | +840.1 |
+| `u_commit_convert` | +966.1 |
+| `u_write_slots` | +1,507.7 |
+
+The units changed by the interleaved order were also synthesized alone
+(`make synth SYNTH_DESIGN=<module>`) on the current RTL.
 
 | Module | Cells | RAM macros | Worst setup slack (ps) |
 |---|---|---|---|
-| `ila_search_arbiter` | 4,412 | 0 | +1,106.6 |
-| `ila_key_builder` (with three range encoders) | 35,091 | 0 | +1,321.3 |
-| `ila_match_resolver` | 100,127 | 0 | +1,536.7 |
-| `ila_action_fetch` | 2,571 | 8 | +1,441.3 |
-| `ila_result_queue` | 10,334 | 0 | +1,212.7 |
-| `ila_rule_expander` | 65,537 | 0 | +1,093.2 |
-| `ila_update_engine` | 119,530 | 88 | +753.6 |
-| `ila_cmd_if` | 5,610 | 0 | +1,072.8 |
-| `ila_reg_block` | 9,098 | 0 | +913.9 |
+| `ila_match_resolver` | 109,187 | 0 | +1,458.7 |
+| `ila_action_fetch` | 5,532 | 16 | +1,458.0 |
+| `ila_write_slots` | 50,556 | 0 | +1,071.8 |
+| `ila_update_engine_write_stage` | not recorded | 76 | +810.4 |
 
-The update engine met the clock once the RAM wrapper registered its request,
-write enable, address and write data per macro row. Before that, one
-unbuffered gate drove the write enable of all 76 entry-mirror macros and the
-engine missed 2,222 ps by 1,479.3 ps. Its worst path now runs from
-`commit_ready_i` into the free-count register.
+The match resolver of the previous release gave +1,517.3 ps and 100,437
+cells in the same flow. Its deepest stage is now the row decode of the commit
+change in cycle 5, at 750.7 ps against 685.2 ps for the deepest stage before.
 
 Before placement, hold is checked only at the TCAM inputs, with an ideal
 clock (+82.5 ps).
 
-The mutation run of the 30 deliberate test bugs in `flow/mutants.tsv`
-(`make mutants`) kills 29, and one (m039 of the match resolver) is waived
-with its reason in `flow/mutants_waivers.tsv`. The draw after the engine and
-resolver changes replaced five rows whose lines were gone, and three of the
-new planner rows (m041 to m043) survived the first run. They are killed by
-assertions added to the planner on the registers that they change.
+The mutation run of the deliberate test bugs in `flow/mutants.tsv`
+(`make mutants`) kills 42 of its 43 rows, and one (m050 of the write slots)
+is waived with its reason in `flow/mutants_waivers.tsv`. For the interleaved
+order, six rows whose lines were gone left the table (among them the earlier
+waived row m039), the draw refilled the shares of the match resolver and the
+update engine, and `flow/mutants.py draw-file` added at least one row from
+every changed module. Three of the update engine's rows (m059 to m061) run
+against the top-level tests `top_slot_block_move`, `top_slot_wrap` and
+`top_churn_s1` and are killed there. Every row was committed before its run.
 
 ## Layout and gate-level results
 
@@ -319,8 +374,10 @@ of 1,024, and then synthesizes to about 26,700 cells. The rule expander is laid 
 top module are not laid out. The update engine is laid out as the six modules
 it instantiates: the plan stage (with the planner), the order queue, the space
 lists and the neighbour links whole, and the rule map (24,182 cells) and the
-write stage (18,417 cells and 19 RAM macros, with the mover and the entry
-mirror) with `ILA_LAYOUT_TABLE`. Its thin top (about 265 cells) and its rule
+write stage (with the mover and the entry mirror) with `ILA_LAYOUT_TABLE`.
+The mirror is now four parts, each one macro deep, so the reduced write stage
+holds 76 RAM macros where it held 19, and its floorplan file has not been
+redone for them. Its thin top (about 265 cells) and its rule
 table RAM are not laid out. Every other unit is laid out whole.
 
 The port delays of `syn/constraints.sdc` are budgets against the registers of
@@ -345,47 +402,45 @@ is allowed up to one buffer per cell in every repair after CTS. A unit with
 RAM macros places them in rows of facing pairs from its own floorplan file in
 `syn/floorplan/`.
 
-The first table holds the runs with the port delays referenced to the clock
-tree. They were made on the RTL as it stood before the commit hold of the
-search arbiter and register block and before the second renaming of names and
-comments, which left the logic of these units unchanged. The RAM units use
-their own floorplan files: a 50 ps hold margin, because routing moves the flop
-clocks earlier than the RAM clocks by up to 55 ps against the global-route
-estimate, and clock clusters of 10 sinks within 20 um, which cut the flop skew
-of the action fetch from 234 ps to 136 ps.
+The RAM units use their own floorplan files: a 50 ps hold margin, because
+routing moves the flop clocks earlier than the RAM clocks by up to 55 ps
+against the global-route estimate, and clock clusters of 10 sinks within
+20 um, which cut the flop skew of the action fetch from 234 ps to 136 ps.
+
+The first table holds the layouts of the current RTL, with the port delays
+referenced to the clock tree.
 
 | Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 152 min, 3 threads | pass |
-| `ila_action_fetch` | whole, 8 RAM macros | 12,346 | 27,870 with the macros | +1,081.9 | +44.1 | +1,473.9 | +7.4 | 0 | 90 min, 2 threads | pass |
-| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 11,175 | 27,687 with the macros | +924.1 | +79.9 | +1,283.0 | +29.5 | 0 | 72 min, 2 threads | pass |
-| `ila_update_engine_order` | submodule, whole | 5,105 | 694 | +1,042.5 | +33.4 | +1,449.5 | +36.5 | 0 | 23 min, 1 thread | pass |
-| `ila_update_engine_space` | submodule, whole | 5,157 | 607 | +855.5 | +38.0 | +1,370.7 | +38.8 | 0 | 25 min, 1 thread | pass |
-| `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 26 min, 2 threads | pass |
-| `ila_search_arbiter` | whole | 7,289 | 975 | +986.8 | +70.7 | +1,153.3 | +38.9 | 0 | 23 min, 2 threads | pass |
-| `ila_update_engine_plan_stage` | submodule, whole | 7,338 | 874 | +561.1 | +41.5 | +981.2 | +30.7 | 0 | 33 min, 1 thread | pass |
+| `ila_reg_block` | whole | 10,220 | 1,169 | +531.4 | +31.3 | +1,221.5 | +35.7 | 0 | 83 min, 2 threads | pass |
+| `ila_cmd_if` | whole | 7,872 | 1,028 | +781.0 | +35.5 | +1,073.6 | +38.9 | 0 | 29 min, 2 threads | pass |
+| `ila_result_queue` | whole | 10,638 | 1,561 | +832.1 | +39.3 | +1,216.4 | +34.8 | 0 | 51 min, 2 threads | pass |
+| `ila_search_arbiter` | whole | 3,561 | 462 | +974.6 | +48.1 | +1,208.9 | +40.9 | 0 | 16 min, 2 threads | pass |
+| `ila_update_engine_order` | submodule, whole | 5,319 | 726 | +1,011.4 | +30.9 | +1,427.4 | +35.0 | 0 | 26 min, 2 threads | pass |
+| `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 38 min, 2 threads | pass |
+The second table holds layouts of earlier RTL, which are kept only until
+their units are laid out again. The last column says whether the unit's logic
+has changed since. The first five rows had the port delays referenced to the
+clock tree and were made before the commit hold of the search arbiter and
+register block and before a renaming of names and comments. The last row
+was made with the port delays taken from the ideal clock in every step
+of the flow, so hold repair bought back the whole insertion delay of the tree
+on every registered input.
 
-The second table holds the earlier runs, made with the SDC's port delays
-taken from the ideal clock in every step of the flow, so hold repair bought
-back the whole insertion delay of the tree on every registered input. These
-units passed on that basis and have not all been laid out again.
-
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Logic since |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ila_cmd_if` | whole | 8,753 | 1,093 | +745.1 | +13.5 | +1,060.3 | +14.4 | 0 | 36 min | pass |
-| `ila_result_queue` | whole | 11,164 | 1,601 | +752.8 | +38.9 | +1,203.7 | +24.2 | 0 | 52 min | pass |
-| `ila_reg_block` | whole | 10,451 | 1,190 | +508.7 | +13.7 | +1,193.2 | +16.5 | 0 | 31 min | pass |
-| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | pass |
+| `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 152 min, 3 threads | unchanged |
+| `ila_action_fetch` | whole, 8 RAM macros | 12,346 | 27,870 with the macros | +1,081.9 | +44.1 | +1,473.9 | +7.4 | 0 | 90 min, 2 threads | split into eight parts |
+| `ila_update_engine_links` | submodule, whole, 8 RAM macros | 11,175 | 27,687 with the macros | +924.1 | +79.9 | +1,283.0 | +29.5 | 0 | 72 min, 2 threads | unchanged |
+| `ila_update_engine_space` | submodule, whole | 5,157 | 607 | +855.5 | +38.0 | +1,370.7 | +38.8 | 0 | 25 min, 1 thread | unchanged |
+| `ila_update_engine_plan_stage` | submodule, whole | 7,338 | 874 | +561.1 | +41.5 | +981.2 | +30.7 | 0 | 33 min, 1 thread | slot costing, commit region |
+| `ila_rule_expander_emit` | submodule | 20,671 | 2,090 | +967.3 | +19.8 | +1,257.9 | +18.6 | 0 | 134 min | unchanged |
 
 Each row is measured by `make pnr-<unit>`. Cells and area are those after
 routing, with buffers, tap and tie cells but without fillers. Run times are on
-one to three threads of a shared 8-core machine, most of the time overloaded
-and swapping, so they say little about the flow itself. In the second table
-the first three rows were laid out before the 14-cycle lookup pipeline was
-merged, `ila_result_queue` from the previous config, whose pins sat on M4 and
-M5 only, and `ila_reg_block` was resumed from its global route after the disk
-filled. The units that are in neither table have no finished layout (see the
-known issues).
+one to four threads of a shared 8-core machine, most of the time loaded by
+simulations, so they say little about the flow itself. The units that are in
+neither table have no finished layout (see the known issues).
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -403,7 +458,7 @@ in flight during a command may return any result that the model allows
 between the last completion offered and the last header taken at its
 acceptance, and results must follow the command order. The testbench also
 checks the result timing of the specification, that `lookup_tready_o` is low
-at 15 outstanding lookups and otherwise only for entry writes at least 16
+at 15 outstanding lookups and otherwise only for write slots at least 16
 cycles apart, and that a held result or completion does not change. The TCAM
 model starts with random contents. The netlist run takes about 15 minutes, so
 it is kept outside CI. `make gls-rtl` runs the same testbench and case on the
@@ -412,62 +467,40 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
-| `ila_top` netlist of `make synth`, 382,095 cells, 96 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 207 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,288 cycles | pass, every control output known from reset on | 1 min to compile, 12.4 min to run on a loaded machine | `make synth`, then `make gls` |
+| `ila_top` netlist of `make synth`, 456,064 cells, 104 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 142 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,126 cycles | pass, every control output known from reset on | 1 min to compile, 12.8 min to run on a loaded machine | `make synth`, then `make gls` |
 | `ila_top` RTL in Verilator | the same case | pass | 50 s with the build | `make gls-rtl` |
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- `make test-update_engine_rate` fails on one of its five seeds. Seed 11 of
-  the update engine's own churn takes 477.3 cycles per command, 0.943 million
-  commands a second against the one million of the requirements, after two
-  attempts (478.1 with the command overlap alone, 477.3 with the neighbour
-  reads moved into the searches). That seed needs 56.8 entry writes per
-  insert, most of them moves, so even one write every 16 cycles would give
-  about 454 cycles per command. The placement policy of the specification
-  sets the figure, not the engine's timing. The test is listed in
-  `KNOWN_FAILING` and does not fail CI. The earlier form of the test ran one
-  churn and passed at 443.9 cycles per command. The five-seed form replaced
-  it, and its seed 11 also fails on the engine from before the overlap
-  (485.5). The three seeds of the measured top-level churn pass, the worst
-  (`make test-top_churn_s1`) by only 0.7%.
 - The slack of the full top rests on an estimate of the reset buffer tree
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
-- `make pnr` does not pass on every unit, so this is not release 1.0. Four
-  units have no finished layout after two attempts each. Their runs were
-  stopped for memory or time, and the last run of each reached detailed
-  routing:
-  - `ila_key_builder` (35,091 cells before layout). CTS found no hold
-    violation once the port delays were referenced, where 7,085 hold buffers
-    had been needed before. Routing was stopped at 30% of its first pass with
-    2,632 violations.
-  - The reduced `ila_match_resolver`. CTS found no hold violation, where
-    28,764 buffers had been needed before. Routing was stopped at 50% of its
-    second pass with 7,327 violations.
-  - The reduced `ila_update_engine_map` (24,233 cells). CTS found no hold
-    violation, and global routing ended without overflow at +644 ps setup.
-    Routing was stopped at 30% of its first pass when the machine ran out of
-    memory.
-  - The reduced `ila_update_engine_write_stage` (19 RAM macros on a 266 by
-    382 um die). Hold repair converged at 7,035 buffers, with 208 ps of hold
-    skew in the flop tree. The first routing pass ended after 80 minutes with
-    5,574 violations at 9.8 GB and the run was stopped, so the hold of its RAM
-    data pins after routing is not known.
-
-  Each needs about 10 GB free for its router and more than 80 minutes of
-  routing.
-- The units of the second layout table were laid out with the earlier SDC, whose
-  port delays came from the ideal clock, and `ila_cmd_if`, `ila_result_queue`,
-  `ila_reg_block` and `ila_rule_expander_emit` have not been laid out again
-  with the delays referenced to the clock tree. The search arbiter and
-  register block have also changed since their runs, with the commit hold
-  behind a waiting profile write.
-- The action fetch passes BC hold by only 7.4 ps, at a RAM data pin. Routing
-  takes up to 53 ps of hold slack off the RAM input pins, against the 50 ps
-  margin of its floorplan file. Its clock root sits about 190 um of wire from
+- `make pnr` does not pass on every unit, so this is not release 1.0. Of the
+  units that the interleaved order changed, the match resolver, the action
+  fetch, the new write slots and the update engine's write stage and plan
+  stage have no layout on the current RTL, and neither have the key builder,
+  the reduced rule map and the expander's buffer and emit submodules.
+  Layouts of the current RTL are listed in the first layout table. The key
+  builder's run on the current RTL was stopped in detailed routing to make
+  room for the full-top synthesis, after 67 minutes of its first routing pass
+  on four threads, which ended with 14,423 violations, so it counts as no
+  attempt. Earlier runs of the reduced match resolver, the reduced rule map
+  and the reduced write stage were also stopped in detailed routing for
+  memory or time. Each of these needs about 10 GB free for its router and
+  more than 80 minutes of routing.
+- The action fetch now has 16 RAM macros in eight parts, and its floorplan
+  file was rewritten for them (one row of eight part pairs on a 422 by 200 um
+  die) without a layout run. Its CTS and hold settings were measured on the
+  earlier layout of eight macros.
+- The write slots unit drives about 5,200 multiplexer selects from the set bit
+  of the slot marker into the TCAM write pins. Synthesis times it with ideal
+  wires (+1,071.8 ps alone), and it has no layout yet.
+- The earlier layout of the action fetch (eight macros) passed BC hold by
+  only 7.4 ps, at a RAM data pin. Routing took up to 53 ps of hold slack off
+  the RAM input pins, against the 50 ps margin of its floorplan file. Its clock root sits about 190 um of wire from
   the `clk_i` pin in the corner of the die, and a pin near the root would
   likely shrink that shift. It was not tried.
 - The flow's CTS cannot be told to clock the RAM macros early on purpose. The
@@ -507,7 +540,11 @@ Each line gives the issue and its reason.
   30 minutes. The map is proven equal at the formal table size only, and its
   text is token-for-token the earlier one after the renames.
 - Region isolation is proven only on the ordering harness's small table, with
-  two one-bank regions, to the atomicity depth of 25 cycles.
+  two one-bank regions, to depth 29, and the exact result with two regions to
+  depth 25. With two banks, the commit converter's reciprocal multiply is
+  exercised in the proofs only for regions of one or two banks. Regions of
+  three to eight banks are covered by simulation (`make test-match_resolver`,
+  `make test-top_slot_full` and the other `slot_` tests).
 - The ordering proof ties the search arbiter's commit hold low, because its
   profiles are fixed, so the hold of commit changes behind a waiting profile
   write is checked in simulation only (`make test-search_arbiter`,
@@ -521,12 +558,19 @@ Each line gives the issue and its reason.
 - `make faults-range_encoder`, which applies ten deliberate test bugs to
   copies of the range encoder and expects each to fire its own check in
   simulation and in the encoder proof, runs outside CI (about 10 minutes).
-- The ordering and atomicity proofs are bounded (32 and 25 cycles), keep two
-  key bits free, use fixed profiles and build the table from at most two
-  writes before the last checked lookup. The expansion proof covers range
-  field 0 with the emission port always ready and every header accepted.
-  Larger tables, several fields, backpressure and refusals are covered by
-  simulation only.
+- The ordering proofs are bounded (32 cycles for order, 25 for the exact
+  result and atomicity, 29 for the region check), keep two key bits free, use
+  fixed profiles and build the table from at most two slots of up to two
+  entries before the last checked lookup. A staging set is reused no earlier
+  than cycle 16, so no checked lookup sees the entries of a reused set. The
+  harness also lets one slot write into both one-bank regions, which the
+  update engine never does. The expansion proof covers range field 0 with the
+  emission port always ready and every header accepted. Larger tables,
+  several fields, backpressure and refusals are covered by simulation only.
+- The atomicity task (`make formal-ordering-atomic`, 815 s) runs outside CI,
+  because every property it checks also follows from the exact result that
+  the reference task checks in CI. That was concluded by reading the
+  properties, not shown by a tool.
 - The top-level overlap tests (`make test-top_overlap_o1` and the others)
   were written from the specification and have not been shown to catch a
   planted fault of the engine at the top level. Planted faults in copies of
@@ -542,13 +586,14 @@ Each line gives the issue and its reason.
   two cycles per level of the recursion. The longest field in
   `make test-rule_expander` took 97 cycles and the longest rule 166, and a
   rule with three worst-case fields would take about 300. This is hidden
-  behind the write slots of the previous command only when that command has
-  about 20 entries or more.
+  behind the write slots of the previous command only when that command takes
+  about ten slots or more with its moves.
 - The mutant table was drawn for the first time while the units were still
   changing and committed after those runs. Every row drawn since was
   committed before its run.
 - Mutants m041 to m043 are caught only by assertions on internal registers
-  of the planner. m042 and m043 set registers that the planner overwrites
+  of the planner. m042 and m043 keep their text at the lines to which the
+  slot costing moved them, where the same text stands twice in the planner. m042 and m043 set registers that the planner overwrites
   before it reads them, so no check at the ports could tell them from the
   RTL, and m041 differs at the ports only when a plan starts in the first
   cycle after reset, which the engine never does. An equivalence proof of
@@ -564,3 +609,38 @@ Each line gives the issue and its reason.
   that depends on commit changes the ports do not show, which only
   `make test-reg_block` checks. The list is under Unchecked requirements in
   `doc/verification.rst`.
+- The guard that keeps a staging set from taking loads before its action
+  writes have fired is exercised only by `make test-write_slots` at a slot
+  spacing of four cycles and with random marker delays. At the product spacing
+  of 16 cycles a set is always free again before it is needed, so no
+  top-level or engine test reaches it.
+- The mover reads the entry mirror up to four copies ahead and relies on every
+  mirror part holding its last read word until that part is read again, as
+  `ila_sram_sp` does in both its flop and its macro build. A wrapper that did
+  not hold its output would break the moves.
+- The update engine's entry ready depends combinationally on the staging
+  unit's load ready, which lets the rule's own entries load one per cycle.
+- The top-level testbench checks the write slots seen at the lookup port
+  against the model's count for each stretch between drain points, not per
+  command. A stretch with cycles at the limit of 15 outstanding lookups is
+  checked only against bounds, and one cut by a reset only for too many
+  slots. Whether a staging set was loaded when `make test-top_slot_reset`
+  resets the block cannot be seen from the ports.
+- `make test-top_slot_full` fills slots in regions of 1, 2, 3, 5, 6, 7 and 8
+  banks, and full slots of four banks occur only in `make test-top_slot_reset`
+  and `make test-top_slot_largest`.
+- Mutant m050 of the write slots survives and is waived with its reason in
+  `flow/mutants_waivers.tsv`: it only acts on a slot request with no entry
+  loaded, which the update engine never makes.
+- The match resolver's row decode of a commit change in cycle 5 is its
+  deepest stage at 750.7 ps in synthesis, deeper than the 685.2 ps of the
+  previous release's deepest stage, with +1,458.7 ps of slack.
+- CI misses its time aim. It took 4,193 s on eight cores against the aim of
+  about half an hour, and it used 300 minutes of processor time, so on a
+  two-core machine it would take about 150 minutes, past its 120-minute
+  limit. The interleaved order added two ordering proofs (825 s for the
+  formal stage), and the mutant table now has 43 rows (2,092 s), 14 of them
+  run against the update engine's own test of about 6 minutes or a top-level
+  test, each on its own build. A shorter engine test for the mutants, one
+  shared build per mutant test and shallower ordering proofs in CI are the
+  likely remedies, and none was made.
