@@ -301,7 +301,7 @@ than estimated before that path fails.
 | `ila_top` | 456,064 | 410,611 | 104 | 8 | +593.8 | `make synth` |
 
 The run on the current RTL took 28.7 minutes, 26.5 of them in Yosys, on four
-threads of a machine that was also running four helpers' simulations, at
+threads of a machine that was also running other simulations, at
 1.9 GB. The area includes the 104 RAM macros (3,354 um2 each): 76 for the
 entry mirror, 16 for the eight action parts and 12 for the rule table and the
 link tables. The worst path of the top runs from the bank count register of
