@@ -18,7 +18,7 @@ endif
 MUTANT_UNITS += range_encoder key_builder search_arbiter match_resolver action_result \
 	rule_expander update_engine cmd_if reg_block
 
-.PHONY: mutants mutants-draw mutants-prune
+.PHONY: mutants mutants-draw mutants-prune faults-top
 mutants:
 	$(PYTHON) flow/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) \
 		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
@@ -28,3 +28,8 @@ mutants-draw:
 
 mutants-prune:
 	$(PYTHON) flow/mutants.py prune --build $(MUTANT_DIR)
+
+# hand-planted faults that the top-level tests must catch, outside CI
+faults-top:
+	$(PYTHON) flow/mutants.py run --table dv/top/faults.tsv --build $(BUILD)/faults/top \
+		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)

@@ -231,10 +231,10 @@ def unit_files(unit):
     return files
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(path=TABLE):
+    if not os.path.exists(path):
         return []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         lines = [line.rstrip("\n") for line in handle if not line.startswith("#")]
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
 
@@ -498,13 +498,14 @@ def run(args):
     unknown = [unit for unit in units if unit not in UNITS]
     if unknown:
         sys.exit(f"unknown units: {' '.join(unknown)}")
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in read_table(args.table) if row["unit"] in units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split()]
     if not units:
         print("no units listed, no mutant run")
         return 0
-    short = [unit for unit in units if not args.ids and
+    # a table of hand-planted faults has no shares to fill
+    short = [unit for unit in units if not args.ids and args.table == TABLE and
              sum(row["unit"] == unit for row in rows) < UNITS[unit][1]]
     if short:
         print(f"the table lacks rows for {' '.join(short)}, run the draw first")
@@ -517,7 +518,7 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     mutant, reason = line.rstrip("\n").split("\t", 1)
                     waived[mutant] = reason
-    tests = sorted({row["test"] for row in rows} if args.ids else
+    tests = sorted({row["test"] for row in rows} if args.ids or args.table != TABLE else
                    {test for unit in units for test in unit_files(unit).values()}
                    | {row["test"] for row in rows})
     groups = {}
@@ -616,6 +617,7 @@ def main():
     parser.add_argument("--test", default="", help="with draw-file, the test of the new rows")
     parser.add_argument("--units", default=" ".join(UNITS))
     parser.add_argument("--ids", default="", help="run only these rows")
+    parser.add_argument("--table", default=TABLE, help="with run, the table of faults to apply")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--test-jobs", type=int, default=2)
