@@ -504,6 +504,9 @@ def run(args):
     if not units:
         print("no units listed, no mutant run")
         return 0
+    if not rows:
+        print(f"{args.table} has no rows to run")
+        return 1
     # a table of hand-planted faults has no shares to fill
     short = [unit for unit in units if not args.ids and args.table == TABLE and
              sum(row["unit"] == unit for row in rows) < UNITS[unit][1]]
