@@ -75,13 +75,13 @@ acceptance cycle.
      - Result offered on the result port, through a bypass when the queue is
        empty
 
-A commit change uses no RAM port, so it shares a slot with a lookup and takes
-effect after that lookup: the lookup is gated with the commit vector before the
-update at the end of cycle 7. A write slot uses the banks' write ports in
-cycle 4 and the one-port action parts in cycle 11, so it takes a slot of its
-own. A lookup in the slot after a write of its entry reads the new action,
-because the request registers of the RAM wrapper keep the two accesses in slot
-order.
+A commit change uses no RAM port, so it shares a slot with a lookup. It takes
+effect after that lookup, because the lookup is gated with the commit vector
+before the update at the end of cycle 7. A write slot uses the banks' write
+ports in cycle 4 and the one-port action parts in cycle 11, so it takes a slot
+of its own. A lookup in the slot after a write of its entry reads the new
+action, because the request registers of the RAM wrapper keep the two accesses
+in slot order.
 
 A write slot writes up to one entry in each bank of a region. The update
 engine loads the slot's entries, each at its physical bank and row, into one
@@ -266,7 +266,7 @@ next command is planned.
        rule and its neighbours, reads their blocks, makes the EXISTS,
        NOT_FOUND and FULL checks, answers the header with ``hdr_accept_o``
        and costs the splits of an accepted insert (``ila_update_engine_plan``)
-     - For a delete: present map, links and free counts, at once
+     - Present map, links and free counts of a delete, at once
    * - ``ila_update_engine_write_stage``
      - Moves the blocks of the chosen split (``ila_update_engine_move``),
        applies the insert's bookkeeping, writes its entries and the mirror,
@@ -343,11 +343,11 @@ commit change, which covers the seven cycles to the resolver and one of
 margin. While a profile write waits, the register block's waiting flag, taken
 straight from its register, holds the arbiter's commit ready low. The update
 engine keeps its commit change offered meanwhile, and the window drains within
-nine cycles of the write. The window counts only accepted commit
-changes, so a commit change held by the wait cannot also keep the write
-waiting. Profile writes sent back to back leave the commit stream open in two
-cycles of every eleven at the least, because a new write is taken no earlier
-than the second cycle after the previous one takes effect.
+nine cycles of the write. The window counts only accepted commit changes, so a
+commit change held by the wait cannot also keep the write waiting. Profile
+writes sent back to back leave the commit stream open in two cycles of every
+eleven at the least, because a new write is taken no earlier than the second
+cycle after the previous one takes effect.
 
 Memories
 --------
@@ -399,10 +399,11 @@ vector or take any value in cycle *n* + 2. The match resolver keeps the rules
 of other profiles out of a lookup without help from the macro. It carries the
 lookup's bank enables for three stages and clears the hits of every bank
 outside the region in cycle 7, together with the commit slice and before any
-reduction, so no comparison across banks ever sees an unsearched bank. The resolver asserts that every reported
-hit lies in a bank of the lookup's region. The macro model returns zeros from
-an unsearched bank by default and holds its last vector or gives random bits
-when the testbench passes ``+tcam_idle=hold`` or ``+tcam_idle=random``.
+reduction, so no comparison across banks sees an unsearched bank. The resolver
+asserts that every reported hit lies in a bank of the lookup's region. The
+macro model returns zeros from an unsearched bank by default and holds its
+last vector or gives random bits when the testbench passes
+``+tcam_idle=hold`` or ``+tcam_idle=random``.
 
 The macro is a testbench model, so synthesis and timing use the timing abstract
 ``syn/ila_tcam_macro.lib``, whose figures are the contract that a macro must

@@ -116,7 +116,8 @@ covers the case.
      - Every search is clamped to the command's region, and no chain crosses
        a region edge.
      - ``make test-update_engine`` (adjacent regions, chains to a region
-       edge), ``make test-top_back2back`` (adjacent regions, chains to both edges)
+       edge), ``make test-top_back2back`` (adjacent regions, chains to both
+       edges)
    * - D1
      - After a 20-cycle stall of the result port, 32 lookups stay
        outstanding, and every later lookup takes about 32 cycles although the
@@ -231,9 +232,9 @@ covers the case.
      - ``make test-write_slots`` (back-to-back slots at spacings of 16 and 4
        cycles, reset between staging and firing),
        ``make test-top_slot_spacing``, ``make test-top_slot_reset``,
-       ``make test-top_churn_s1`` to ``_s3``, ``make formal-ci``
-       (``make formal-ordering-reference``, with slots of up to two entries
-       from both staging sets)
+       ``make test-top_churn_s1`` to ``_s3``,
+       ``make formal-ordering-reference`` (slots of up to two entries from
+       both staging sets, to depth 25, and to depth 24 in ``make formal-ci``)
    * - I2
      - The resolver orders hits as entry × 8 + bank, but masks the banks
        outside the lookup's region per bank, after each bank's own group

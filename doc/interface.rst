@@ -41,9 +41,8 @@ first cycle after the block leaves reset is accepted under the normal rules.
 Ports
 -----
 
-All ports use the AXI4-Stream and AXI4-Lite handshake: a transfer happens in a
-cycle in which both valid and ready are high. Once a valid output is raised,
-it and its payload are held until the transfer.
+All ports follow the AXI4-Stream and AXI4-Lite handshakes. Once a valid output
+is raised, it and its payload are held until the transfer.
 
 .. list-table::
    :header-rows: 1
@@ -167,8 +166,7 @@ Lookups
 The field vector is 32 words of 16 bits, and word *i* is
 ``lookup_tdata_i[16i+15:16i]``. The block has four key profiles, and the one
 named in ``lookup_tuser_i[33:32]`` selects how the key is built and which banks
-are searched. The tag in
-``lookup_tuser_i[31:0]`` is returned with the result.
+are searched. The tag in ``lookup_tuser_i[31:0]`` is returned with the result.
 
 Acceptance
 ~~~~~~~~~~
@@ -742,7 +740,7 @@ the least number above *n*. The gap runs from the position after the block of
 of *next* (or the last position of the region), and holds *G* positions.
 
 When *G* ≥ *C*, the rule is placed as close to its own rule number as the
-gap allows: its first position is *n* - ⌊\ *C*/2⌋, raised to the gap's first
+gap allows. Its first position is *n* - ⌊\ *C*/2⌋, raised to the gap's first
 position or lowered to the gap's last position minus *C* - 1 where that value
 would not fit. This keeps every rule near its natural position and spreads the
 free positions over the region.
@@ -775,7 +773,7 @@ first position minus *S*\ :sub:`down`, and fills the enlarged gap exactly.
 
 When *d* ≥ *m* the whole block is copied in order to its new place. When
 *d* < *m*, only the *d* positions at its near end are copied, past its far
-end: in a move up, the entry at offset *j* (*j* < *d*) goes to offset *m* + *j*
+end. In a move up, the entry at offset *j* (*j* < *d*) goes to offset *m* + *j*
 of the old block, and in a move down the entry at offset *j* (*j* ≥ *m* - *d*)
 goes to offset *j* - *m*. The entry moves of the completion are the sum of
 min(*d*, *m*) over the moved blocks. Every entry of a rule keeps its pattern
@@ -813,9 +811,9 @@ matching rule of the rule set as it stood between two commands, never of a
 partly inserted or partly deleted rule, and that a rule present both before
 and after a move is found throughout the move. The entry index is the lowest
 committed matching position when the lookup passes the match resolver, given
-as its physical index. While an
-insert's move chain runs, a moved block's copy can be that entry, so the index
-can differ from the one that the rule set before or after the insert gives.
+as its physical index. While an insert's move chain runs, a moved block's copy
+can be that entry, so the index can differ from the one that the rule set
+before or after the insert gives.
 Each command's commit change enters the pipeline before its completion is
 offered, so:
 

@@ -9,13 +9,12 @@ every command and the command and register behaviour. It writes the case
 files of the top-level tests, with every expected result, completion, register
 value and count of write slots, and the top-level testbench replays them on
 ``ila_top``, under random gaps and backpressure or with every ready held
-high. The hardest units also have
-testbenches of their own, whose expected values come from a reference model
-inside the testbench or from the Python model. Every simulation starts from
-random initial state (``+verilator+rand+reset+2``) and runs with assertions
-on. Every test passes a fixed seed, which also sets the initial state.
-Every testbench but the fixed-length ``test-ordering`` stops on a cycle
-watchdog.
+high. The hardest units also have testbenches of their own, whose expected
+values come from a reference model inside the testbench or from the Python
+model. Every simulation starts from random initial state
+(``+verilator+rand+reset+2``) and runs with assertions on. Every test passes a
+fixed seed, which also sets the initial state. Every testbench but the
+fixed-length ``test-ordering`` stops on a cycle watchdog.
 
 Tests
 -----
@@ -51,11 +50,11 @@ Tests
        of the top or drawn from one cycle up to four cycles past them. Random
        slot sizes, load gaps and grant delays, and full slots back to back at
        spacings of 16 and 4 cycles, where at 16 every grant must follow the
-       one before by exactly 16 cycles. Reset while a set is loaded and in every cycle between a
-       grant and its action writes, after which nothing may be written. The
-       test fails unless slots of every size from one to eight banks occur,
-       both sets are in flight together and a set is loaded while the other
-       is in flight.
+       one before by exactly 16 cycles. Reset while a set is loaded and in
+       every cycle between a grant and its action writes, after which nothing
+       may be written. The test fails unless slots of every size from one to
+       eight banks occur, both sets are in flight together and a set is loaded
+       while the other is in flight.
    * - ``test-tcam_bank``
      - Writes, searches and the compare-in-the-key-cycle rule of the macro
    * - ``test-match_resolver``
@@ -345,11 +344,11 @@ records of their case file.
        in an empty table.
    * - ``slot_partial_moves``
      - The moves of ``slot_block_move`` in regions of two banks from bank 1,
-       four from bank 3, six from bank 0, seven from bank 1 and eight: a
-       block of 60 entries near the top of its region moved up and then down
-       by 1, *b* - 1, *b*, *b* + 1, 59, 60, 61 and 2\ *b* + 1 entries under
-       lookups aimed at it, with a result-port stall of 400 cycles in one
-       turn
+       four from bank 3, six from bank 0, seven from bank 1 and eight. In
+       each region a block of 60 entries near the top is moved up and then
+       down by 1, *b* - 1, *b*, *b* + 1, 59, 60, 61 and 2\ *b* + 1 entries
+       under lookups aimed at it, with a result-port stall of 400 cycles in
+       one turn.
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
@@ -463,10 +462,10 @@ The earlier RTL, with one entry per write slot, took 290,755 cycles for the
 same test and gave 11,205, 12,919, 3,045 and 278 results in the four change
 counts. Because commands now finish about three times sooner, fewer lookups
 fall inside each command's window, so every change count dropped, and all
-stay above their thresholds. A result counts once for each kind of
-change in its window. Two results that both fall inside one
-command's move chain are accepted in either order, because the model does not
-order the commit changes of one chain.
+stay above their thresholds. A result counts once for each kind of change in
+its window. Two results that both fall inside one command's move chain are
+accepted in either order, because the model does not order the commit changes
+of one chain.
 
 Traceability
 ------------
@@ -562,7 +561,7 @@ Block requirements
        every top-level case
      - The spacing task of the ordering proof on the small table. Full slots
        back to back granted exactly 16 cycles apart by ``write_slots``. At
-       the top, every cycle in which ``lookup_tready`` is low below the limit
+       the top, every cycle in which ``lookup_tready_o`` is low below the limit
        must be 16 or more cycles after the previous one, and
        ``slot_spacing`` needs 437 slots at exactly 16.
    * - Pipelined priority tree across 8,192 hits
@@ -820,16 +819,16 @@ These requirements have no check, or are checked only in part:
   the reference, two-region reference and atomic tasks and 29 for the region
   task in ``make formal``, and 28, 24 and 27 cycles in ``make formal-ci``,
   which therefore misses the last four results of a burst of 15 lookups and
-  the first lookup that sees a second slot. They start from an empty table. They reach only tables built by at
-  most two write slots, so a slot that reuses a staging set and every larger
-  table are checked only in simulation. The two regions of the region tasks
-  have one bank each.
+  the first lookup that sees a second slot. They start from an empty table
+  and reach only tables built by at most two write slots, so a slot that
+  reuses a staging set and every larger table are checked only in
+  simulation. The two regions of the region tasks have one bank each.
 * At the top, the write slots between two drain points are counted exactly
   only when no cycle between them is at the limit of 15 lookups, and before
   a reset only an excess of slots is caught.
 * ``slot_full`` has no region of four banks. Full slots of four banks occur
-  only where ``slot_reset`` and ``slot_largest`` fill their four-bank
-  regions, and no check requires them.
+  only where ``slot_reset``, ``slot_largest`` and ``slot_geometry`` fill
+  their four-bank regions, and no check requires them.
 * No test sets a threshold on the spacing of the slots of move copies.
   ``slot_spacing`` requires back-to-back slots of a new rule's own entries
   only, and the copies show only in the command rate of the churn.
@@ -846,17 +845,17 @@ These requirements have no check, or are checked only in part:
 Cover points
 ------------
 
-The cover points of the plan are SystemVerilog cover properties and
+The cover points of the test plan are SystemVerilog cover properties and
 covergroups in ``dv/cover``, bound into the RTL with ``bind`` so that no RTL
 file changes for them. Each unit that a test holds carries its own cover
 module, so a point counts whether a unit test or a top-level test reaches it.
 The profile write against a command header spans two units and is bound into
 ``ila_top`` and into the register pair testbench, which holds the same two
-units. The covergroups read registered copies of the signals they sample, because
-Verilator 5.052 missed transfers when a covergroup sampled combinational
-signals directly at the clock edge. The cover properties written into the RTL
-with ``ILA_COVER`` are required to be hit as well, and are listed in the
-second table.
+units. The covergroups read registered copies of the signals they sample,
+because Verilator 5.052 missed transfers when a covergroup sampled
+combinational signals directly at the clock edge. The cover properties
+written into the RTL with ``ILA_COVER`` are required to be hit as well, and
+are listed in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -1123,9 +1122,9 @@ entries and asks for the slot as early as the design allows, so slots reach
 the minimum spacing of four cycles. A reference task checks every result
 against the lowest live matching position of the harness's own table in
 position order. The region tasks give each of two profiles one bank and let
-the unsearched bank return any value. The ordering results below were
-obtained on the current RTL. The expansion and encoder results were obtained
-on the earlier RTL, whose expander and encoder have not changed.
+the unsearched bank return any value. Every task in the table below passed in
+one run of ``make formal`` on the current RTL, and the times given are those
+of that run.
 
 .. list-table::
    :header-rows: 1
@@ -1264,7 +1263,7 @@ fails on a row that matches no point.
 
 The figures below come from ``make coverage`` in the CI run on the current
 RTL. Every line and branch point of the RTL was covered and every cover point
-was hit, with 14 points excluded by 13 rows of the exclusion file, and all 74
+was hit, with 14 points excluded by 13 rows of the exclusion file, and all 79
 tests passed.
 
 .. list-table:: Points covered per RTL file, ``make coverage``
