@@ -115,7 +115,7 @@ make ci
 
 It runs `make lint`, `make elab`, `make formal-ci`, `make mutants`,
 `make gls-rtl` and `make coverage`, in that order, and fails if any of them
-fails. The coverage run is the test run: it builds every unit and top-level
+fails. The coverage run is the test run. It builds every unit and top-level
 test once with Verilator line and branch coverage, runs them, prints the pass
 and fail count of `make test`, and then reports the RTL under `rtl/` alone.
 `make test` runs the same tests without coverage. `make formal` (every proof,
@@ -143,7 +143,7 @@ cores (four for `TEST_JOBS`). `make synth`, `make gls` and `make pnr` need
 `FLOW_HOME` to point at the OpenROAD flow scripts. `.ci/run` installs make,
 g++, python3, coreutils, Verilator, Icarus Verilog, Yosys and ccache from Debian
 where the machine lacks them, and fails unless slang, the `read_slang`
-frontend of Yosys, SymbiYosys, bitwuzla and `verilator_coverage` are
+frontend of Yosys, SymbiYosys, bitwuzla, `yosys-abc` and `verilator_coverage` are
 installed, because those have no Debian package that fits. The tools used are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
@@ -179,7 +179,7 @@ the specification fixes, on three seeds of 1,000 commands each after the fill.
 | The same on the update engine's own churn, ten seeds of 4,000 commands | at least one million a second | 3.29 to 4.46 million (136.6 to 101.0 cycles per command), every seed above the target | `make test-update_engine_rate` |
 | CGFE count against DIRPE at the same chunk and against SRGE | never above either | never above, on every 8-bit range in all modes and on every churn rule | `make test-rule_expander_w8`, `make test-model`, `make test-top_churn_s1` to `_s3` |
 | CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
-| First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows, 17,598 of them aimed at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
+| First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows, among them the 17,598 results of `make test-top_stress`, whose keys are aimed mostly at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
 
 The command rate was set by the move writes of the placement while a write
 slot carried one entry. With the priority order interleaved across a region's
@@ -209,9 +209,10 @@ at the lookup port differ from the model's.
 | 97 | 483.2 (fails) | 57.9 | 130.2 | 11.74 | 55.33 |
 | 101 | 367.5 | 42.9 | 106.3 | 9.20 | 42.29 |
 
-The before figures of the engine were measured with the previous release's
+The before figures of the engine were measured with the earlier RTL's
 engine and testbench on the same seeds, outside the repository, and the
-before figures of the top-level churn are those of the previous release.
+before figures of the top-level churn are those of the earlier RTL, with one
+entry per write slot.
 Inserts and deletes alternate, so an insert has about twice the cycles per
 command. At 16 cycles a slot, the slots take about 94 of the 130.2 cycles per
 command of `make test-top_churn_s1` and 65 of 106.0 on `_s2`, so the write
@@ -265,7 +266,7 @@ CI run above:
 |---|---|---|---|
 | Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour, never near the 120-minute limit on two cores | 2,639 s (44 minutes) on two cores of a loaded machine (half-hour aim missed, limit met) | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 2,639 s (44 minutes) on two cores of a loaded machine (missed) | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
 | Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +593.8 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
 
@@ -317,7 +318,8 @@ than estimated before that path fails.
 |---|---|---|---|---|---|---|
 | `ila_top` | 456,064 | 410,611 | 104 | 8 | +593.8 | `make synth` |
 
-The run on the current RTL took 28.7 minutes, 26.5 of them in Yosys, on four
+The last run, made before the layout-only define `ILA_LAYOUT_NARROW_KEY`
+was added to `ila_pkg`, took 28.7 minutes, 26.5 of them in Yosys, on four
 threads of a machine that was also running other simulations, at
 1.9 GB. The area includes the 104 RAM macros (3,354 um2 each): 76 for the
 entry mirror, 16 for the eight action parts and 12 for the rule table and the
@@ -354,7 +356,7 @@ The units changed by the interleaved order were also synthesized alone
 | `ila_write_slots` | 50,556 | 0 | +1,071.8 |
 | `ila_update_engine_write_stage` | not recorded | 76 | +810.4 |
 
-The match resolver of the previous release gave +1,517.3 ps and 100,437
+The match resolver of the earlier RTL gave +1,517.3 ps and 100,437
 cells in the same flow. Its deepest stage is now the row decode of the commit
 change in cycle 5, at 750.7 ps against 685.2 ps for the deepest stage before.
 
@@ -626,7 +628,8 @@ Each line gives the issue and its reason.
   field 0 with the emission port always ready and every header accepted.
   Larger tables, several fields, backpressure and refusals are covered by
   simulation only.
-- The atomicity task (`make formal-ordering-atomic`, 815 s) runs outside CI,
+- The atomicity task (`make formal-ordering-atomic`, 1,868 s in
+  `make formal`) runs outside CI,
   because every property it checks also follows from the exact result that
   the reference task checks in CI, there to depth 24. That was concluded by
   reading the properties, not shown by a tool.
@@ -636,7 +639,8 @@ Each line gives the issue and its reason.
   the engine were caught by `make test-update_engine`.
 - The top-level model does not order the commit changes within one move
   chain, so two results that both fall inside a chain are accepted in either
-  order.
+  order, and a fault that swapped two commit changes of one chain would pass
+  the top-level tests.
 - Verilator 5.052 never counts a `case` item or an `if` arm that ends in a
   function `return`, so ten such points of `ila_rule_expander_gen` and
   `ila_update_engine_space` are excluded from coverage with that reason
@@ -652,8 +656,9 @@ Each line gives the issue and its reason.
   committed before its run.
 - Mutants m041 to m043 are caught only by assertions on internal registers
   of the planner. m042 and m043 keep their text at the lines to which the
-  slot costing moved them, where the same text stands twice in the planner. m042 and m043 set registers that the planner overwrites
-  before it reads them, so no check at the ports could tell them from the
+  slot costing moved them, where the same text stands twice in the planner.
+  Both set registers that the planner overwrites before it reads them, so no
+  check at the ports could tell them from the
   RTL, and m041 differs at the ports only when a plan starts in the first
   cycle after reset, which the engine never does. An equivalence proof of
   m042 and m043 was started with SymbiYosys and stopped without a result.
@@ -679,6 +684,7 @@ Each line gives the issue and its reason.
   not hold its output would break the moves.
 - The update engine's entry ready depends combinationally on the staging
   unit's load ready, which lets the rule's own entries load one per cycle.
+  The path crosses two units, so it is timed only by `make synth`.
 - The top-level testbench checks the write slots seen at the lookup port
   against the model's count for each stretch between drain points, not per
   command. A stretch with cycles at the limit of 15 outstanding lookups is
@@ -687,7 +693,9 @@ Each line gives the issue and its reason.
   resets the block cannot be seen from the ports.
 - `make test-top_slot_full` fills slots in regions of 1, 2, 3, 5, 6, 7 and 8
   banks. Full slots of four banks occur in `make test-top_slot_reset`,
-  `make test-top_slot_largest` and `make test-top_slot_geometry`.
+  `make test-top_slot_largest` and `make test-top_slot_geometry`, but no
+  check requires them, so a fault that broke only full slots of four banks
+  could pass the tests unnoticed.
 - The row-wrap pairs of `make test-top_slot_geometry` are rules of one entry,
   so first match inside one rule of several entries across a row wrap is not
   aimed at by any test. In `make test-top_slot_backpressure` random
@@ -695,11 +703,8 @@ Each line gives the issue and its reason.
 - Mutant m050 of the write slots survives and is waived with its reason in
   `flow/mutants_waivers.tsv`: it only acts on a slot request with no entry
   loaded, which the update engine never makes.
-- The match resolver's row decode of a commit change in cycle 5 is its
-  deepest stage at 750.7 ps in synthesis, deeper than the 685.2 ps of the
-  previous release's deepest stage, with +1,458.7 ps of slack.
-- CI misses its aim of about half an hour, though it stays well inside its
-  120-minute limit. Held to two cores of a loaded 8-core machine, `.ci/run`
+- CI misses its aim of about half an hour. Held to two cores of a loaded
+  8-core machine, `.ci/run`
   took 44 minutes, 23 of them in the coverage run (`make coverage`). Of the
   coverage run's processor time, the unit test builds take about 16 minutes,
   the update engine's build about 8 (its testbench tasks are inlined at every
