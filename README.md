@@ -184,8 +184,8 @@ the specification fixes, on three seeds of 1,000 commands each after the fill.
 The command rate was set by the move writes of the placement while a write
 slot carried one entry. With the priority order interleaved across a region's
 banks, a slot carries up to one entry per bank, and the same churn needs four
-to five times fewer slots. The tables below give the figures of the previous
-release's RTL (one entry per slot, chains costed in entry writes) and of the
+to five times fewer slots. The tables below give the figures of the earlier
+RTL (one entry per slot, chains costed in entry writes) and of the
 current RTL on the same seeds. On the top-level churn the model and the
 testbench count the write slots, and the testbench fails when the slots seen
 at the lookup port differ from the model's.
