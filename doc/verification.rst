@@ -169,7 +169,8 @@ records of their case file.
        command header
    * - ``churn_s1`` to ``churn_s3``, ``stress``
      - The churn workload of the specification on three seeds, with the rate
-       targets, and the churn stress (next section)
+       targets, and the churn stress (next section). Each ends with reads of
+       the counters, ``LOOKUPS`` and ``HITS`` included.
    * - ``disabled_region``
      - A disabled profile's old region neither blocks changes nor searches
    * - ``overlap_o1`` to ``overlap_o3``
@@ -211,6 +212,15 @@ records of their case file.
        outstanding while an insert moves up to 56 blocks and a delete runs.
        Then reset during a stall that holds 15 lookups, 300 cycles after the
        header of an insert that moves seven blocks.
+   * - ``intake_beats``
+     - Three turns with the completion port held. Three inserts are sent,
+       and a read of ``STATUS`` must show the entries of the third one
+       occupied, so it has been counted and no intake pause is left. The
+       fourth command follows, an insert of seven beats, an insert of ten
+       beats or an unknown opcode with four beats after its header, and
+       then a fifth insert. Every beat after the fourth header must be taken
+       in the cycle in which it is offered, and the fifth header waits for
+       the first completion.
    * - ``exact_fill``
      - One rule that fills a whole region of 1,024, 4,096 and 3,072 entries,
        budgets met exactly, and expansions past 16,383 entries refused with
@@ -264,8 +274,8 @@ records of their case file.
        with move chains in one bank of that profile under a steady stream of
        such writes
    * - ``slot_full``
-     - Slots that write every bank of the region, in regions of 1, 2, 3, 5,
-       6, 7 and 8 banks. Each region takes a rule of *b* entries at its first
+     - Slots that write every bank of the region, in regions of 1 to 8
+       banks. Each region takes a rule of *b* entries at its first
        number, one of 2\ *b* at its last, one of *b* + 1, a rule that moves its
        neighbour by exactly *b* entries, and another of 2\ *b*.
    * - ``slot_block_move``
@@ -420,6 +430,12 @@ up to and including *t*, to *hi*, the number of headers transferred before *t*,
 and command *v* lies in the window when *lo* < *v* ≤ *hi*. A key's winner
 before or after a command is the lowest-numbered rule that the model finds for
 it at that version. The test fails when a count is below its threshold.
+
+Once the block has drained, ``LOOKUPS`` and ``HITS`` are read and must equal
+the testbench's count of accepted lookups and of transferred results with hit
+set, each of which was checked against the model. The count is kept in 32
+bits, so it wraps as the counters do. The measured churn seeds end with the
+same reads.
 
 .. list-table::
    :header-rows: 1
@@ -729,8 +745,11 @@ Interface specification
      - ``status``, ``header``, ``overlap_o3``, ``cmd_if``
      - All nine statuses and the precedence of causes
    * - Profile snapshot and intake
-     - ``cmd_if``, ``write_offset``, ``regs_pair``, ``overlap_cplfull``
-     - The snapshot at the header cycle, intake stopped at four commands
+     - ``cmd_if``, ``write_offset``, ``regs_pair``, ``overlap_cplfull``,
+       ``intake_beats``
+     - The snapshot at the header cycle, intake stopped at four commands.
+       At the top, the beats after the header of a fourth command in
+       progress taken as offered once the command before it is committed.
    * - Table and placement
      - ``model``, ``match_resolver``, ``update_engine``, ``slot_full``,
        ``slot_edges``, ``slot_regions``, ``region_isolation``
@@ -759,7 +778,7 @@ Interface specification
        its last slot and before the next block's first, against the engine's
        reference. Both staging sets under back-to-back slots and resets. At
        the top, the slot count between drain points against the model's
-       count, full slots in regions of 1, 2, 3, 5, 6, 7 and 8 banks, and 437
+       count, full slots in regions of 1 to 8 banks, and 437
        slots at the minimum spacing in ``slot_spacing``.
    * - Ordering and atomicity
      - ``formal-ci``, ``ordering``, ``stress``, ``stall_update``,
@@ -773,12 +792,15 @@ Interface specification
        ignored address bits, unmapped and read-only accesses, a read and a
        write of one register taken in one cycle
    * - Register map
-     - ``reg_block``, ``profile``, ``registers``
+     - ``reg_block``, ``profile``, ``registers``, ``churn_s1`` to
+       ``churn_s3``, ``stress``, ``intake_beats``
      - Reset values of every register, every offset read, ``STATUS`` bits
        3 to 0 while completions are held and against the cycle of a header,
        and bits 29 to 16 with an insert committed but its completion held.
        A counter read under traffic must equal the testbench's own count of
-       the transfers before the cycle in which the read is taken.
+       the transfers before the cycle in which the read is taken. The churn
+       cases read ``LOOKUPS`` and ``HITS`` in the same way once their
+       lookups, whose number is decided as they run, are done.
    * - Profile changes
      - ``reg_block``, ``regs_pair``, ``search_arbiter``, ``profile``,
        ``write_offset``, ``disabled_region``, ``registers``,
@@ -826,9 +848,10 @@ These requirements have no check, or are checked only in part:
 * At the top, the write slots between two drain points are counted exactly
   only when no cycle between them is at the limit of 15 lookups, and before
   a reset only an excess of slots is caught.
-* ``slot_full`` has no region of four banks. Full slots of four banks occur
-  only where ``slot_reset``, ``slot_largest`` and ``slot_geometry`` fill
-  their four-bank regions, and no check requires them.
+* The beats after a header at four commands in progress are checked only
+  where the command before is known to be committed. Where it may still
+  wait to be counted, the specification leaves the pause free and nothing
+  is checked.
 * No test sets a threshold on the spacing of the slots of move copies.
   ``slot_spacing`` requires back-to-back slots of a new rule's own entries
   only, and the copies show only in the command rate of the churn.

@@ -88,6 +88,9 @@ package ila_case_pkg;
     int           slots = -1;
     // a reset waits this many cycles after the next write slot, when not negative
     int           after_slot = -1;
+    // beats after the header must be taken as offered, and the header must bring the commands in progress
+    // to this count
+    int           prompt;
   endclass
 
   // a focus key belongs to one command and its results are known from version first to last. Its
@@ -221,6 +224,7 @@ package ila_case_pkg;
       case_record last_cmd;
       bit ended = 0;
       int pending_slots = -1;
+      int pending_prompt = 0;
       bad = 0;
       lineno = 0;
       fd = $fopen(path, "r");
@@ -240,6 +244,7 @@ package ila_case_pkg;
         r = new();
         r.line = lineno;
         if (pending_slots >= 0 && !(tokens[0] inside {"sync", "reset"})) fail("slots record not followed by sync or reset");
+        if (pending_prompt > 0 && tokens[0] != "cmd") fail("prompt record not followed by a cmd");
         case (tokens[0])
           "cfg": begin
             if (tokens.size() != 5) fail("cfg takes four fields");
@@ -270,6 +275,9 @@ package ila_case_pkg;
             r.kind = REC_CMD;
             if (n < 1 || tokens.size() != n + 2) fail("cmd beat count");
             for (int i = 0; i < n && !bad; i++) r.beats.push_back(128'(hex(tokens, 2 + i, 32)));
+            if (pending_prompt > 0 && n < 2) fail("a prompt command needs beats after its header");
+            r.prompt = pending_prompt;
+            pending_prompt = 0;
             last_cmd = r;
           end
           "cpl": begin
@@ -312,6 +320,12 @@ package ila_case_pkg;
             if (tokens.size() != 2) fail("slots takes one field");
             pending_slots = dec(tokens, 1);
             if (pending_slots < 0) fail("slots needs a count of zero or more");
+            continue;
+          end
+          "prompt": begin
+            if (tokens.size() != 2) fail("prompt takes one field");
+            pending_prompt = dec(tokens, 1);
+            if (pending_prompt < 1) fail("prompt needs a command count of one or more");
             continue;
           end
           "sync": r.kind = REC_SYNC;
@@ -415,6 +429,7 @@ package ila_case_pkg;
     logic [127:0] cpl;
     int           line;
     int           gate = -1;
+    int           prompt;
   endclass
 
   class axi_item;

@@ -19,6 +19,7 @@ SEED_PRIORITY = 0x5EED0102
 SEED_HEADER = 0x5EED0103
 SEED_REGISTERS = 0x5EED0104
 SEED_STALL_UPDATE = 0x5EED0105
+SEED_INTAKE_BEATS = 0x5EED0106
 
 ALL_MODES = (enc.MODE_PREFIX, enc.MODE_SRGE, enc.MODE_DIRPE2, enc.MODE_DIRPE4,
              enc.MODE_CGFE1, enc.MODE_CGFE2, enc.MODE_CGFE4)
@@ -482,12 +483,56 @@ def case_stall_update(seed=SEED_STALL_UPDATE):
     return s
 
 
+# beats after the header that makes four commands in progress, with the completions held
+
+def case_intake_beats(seed=SEED_INTAKE_BEATS):
+    s = Scenario("beats after the header of the fourth command in progress, with the completions held", seed)
+    w = s.writer
+    s.setup(0, 0, 1, [(enc.MODE_PREFIX, 0), None, None], {0: encoded(0, 0)})
+    w.sync()
+    action = 0x1A7A_CE00_0000_0000
+    fourths = (
+        ("an insert of seven beats", lambda rule: dev.insert_beats(0, rule, [(30, 40)], action | rule), dev.ST_OK),
+        ("an insert of ten beats", lambda rule: dev.insert_beats(0, rule, [(30, 40)], action | rule) + [0] * 3,
+         dev.ST_FORMAT),
+        ("an unknown opcode with four beats after its header", lambda rule: [dev.header_beat(9, 0, rule)] + [0] * 4,
+         dev.ST_FORMAT),
+    )
+    for turn, (what, beats_of, wanted) in enumerate(fourths):
+        base = 100 + 20 * turn
+        w.comment("three inserts held, then %s as the fourth command in progress" % what)
+        w.hold(1500)
+        w.mixed = True
+        for index, bounds in enumerate(((5, 5), (2, 5), (1, 6))):
+            s.expect(s.insert(0, base + index, [bounds]).status, dev.ST_OK, "held insert")
+        # Entries count as occupied only after their rule was counted and committed, so once this read
+        # shows the third insert, no counting pause is left for the beats of the fourth command.
+        w.idle(600)
+        occupied = w.device.read(dev.REG_STATUS)[0]
+        w.lines.append("rd %03x %08x %x" % (dev.REG_STATUS, occupied | 0x1, dev.RESP_OKAY))
+        w.idle(4)
+        w.prompt(4)
+        s.expect(w.cmd(beats_of(base + 3)).status, wanted, what)
+        w.comment("a fifth header waits for the first completion")
+        s.expect(s.insert(0, base + 4, [(7, 9)]).status, dev.ST_OK, "fifth insert")
+        w.mixed = False
+        w.sync()
+        for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED):
+            w.rd(address)
+        w.sync()
+    w.comment("the rules of the turns looked up")
+    for value in (1, 5, 6, 8, 35, 41):
+        s.lookup(0, {0: value})
+    return s
+
+
 CASES = {
     "edges": case_edges,
     "priority": case_priority,
     "header": case_header,
     "registers": case_registers,
     "stall_update": case_stall_update,
+    "intake_beats": case_intake_beats,
 }
 
 # command overlap hazards, with the lookups aimed at the rules that the commands in flight change
@@ -1579,7 +1624,8 @@ def clear_profiles(s, regions):
 def case_slot_full(seed=SEED_SLOT_FULL):
     s = HazardScenario("slots that write every bank of the region, in regions of every size from 1 to 8 banks", seed)
     w = s.writer
-    layouts = ({0: (0, 4), 1: (5, 7)}, {0: (0, 7)}, {0: (0, 6), 1: (7, 7)}, {0: (0, 1), 1: (2, 7)})
+    layouts = ({0: (0, 4), 1: (5, 7)}, {0: (0, 7)}, {0: (0, 6), 1: (7, 7)}, {0: (0, 1), 1: (2, 7)},
+               {0: (0, 3), 1: (4, 7)})
     for regions in layouts:
         w.comment("regions %s" % ", ".join("profile %d of %d banks" % (p, banks_of(regions, p)) for p in regions))
         s.layout(regions)

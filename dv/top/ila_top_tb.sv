@@ -494,6 +494,13 @@ module ila_top_tb;
   int  last_write_move;
   int  last_read_move;
 
+  // the command whose beats are on the port, and the prompt commands seen whole
+  cmd_item packet;
+  int      packet_beat;
+  int      prompt_commands;
+  int      prompt_beats;
+  int      prompt_expected;
+
   // counters as the ports show them, for reads whose value is the count before the cycle of the read
   int unsigned tally_lookups = 0;
   int unsigned tally_hits = 0;
@@ -759,15 +766,28 @@ module ila_top_tb;
       end
 
       // commands
+      if (cmd_tvalid && !cmd_tready && in_packet && packet != null && packet.prompt > 0)
+        $fatal(1, "%s: beat %0d after the header of a prompt command held back with %0d commands in progress",
+               where(packet.line), packet_beat, cmds_in_progress);
       if (cmd_moved) begin
         if (!in_packet) begin
           if (cmds_in_progress >= CommandLimit)
             $fatal(1, "%s: header taken with %0d commands in progress", where(0), cmds_in_progress);
+          packet = cmds_in_progress < cpl_expect.size() ? cpl_expect[cmds_in_progress] : null;
+          packet_beat = 0;
+          if (packet != null && packet.prompt > 0 && cmds_in_progress + 1 != packet.prompt)
+            $fatal(1, "%s: header taken with %0d commands in progress, the case needs it to make %0d", where(packet.line),
+                   cmds_in_progress, packet.prompt);
           hdr_count++;
           cmds_in_progress++;
           last_hdr_move = now;
         end
+        packet_beat++;
         in_packet = !cmd_tlast;
+        if (packet != null && packet.prompt > 0) begin
+          if (packet_beat > 1) prompt_beats++;
+          if (!in_packet) prompt_commands++;
+        end
       end
 
       // completions
@@ -1022,6 +1042,7 @@ module ila_top_tb;
     cmd_queue.delete();
     cpl_expect.delete();
     axi_queue.delete();
+    packet = null;
     hdr_count = base;
     cpl_offered = base;
     last_rank = 2 * base;
@@ -1049,6 +1070,7 @@ module ila_top_tb;
     c.beats = r.beats;
     c.cpl = r.cpl;
     c.line = r.line;
+    c.prompt = r.prompt;
     return c;
   endfunction
 
@@ -1138,6 +1160,7 @@ module ila_top_tb;
         end
         REC_CMD: begin
           commands++;
+          if (r.prompt > 0) prompt_expected++;
           if (measuring) window_cmds++;
           cmd_queue.push_back(make_cmd(r));
           first_cmd = 1'b1;
@@ -1322,6 +1345,12 @@ module ila_top_tb;
       targets_missed++;
     end
     if (total_live != 0) $display("checked %0d counter reads against the transfers before their cycle", total_live);
+    if (prompt_commands != prompt_expected)
+      $fatal(1, "%s: %0d commands whose beats must be taken at once were sent whole, the case has %0d", test_name,
+             prompt_commands, prompt_expected);
+    if (prompt_expected != 0)
+      $display("checked %0d beats after the header of %0d prompt commands, each taken in the cycle it was offered",
+               prompt_beats, prompt_commands);
     if (profile_responses != 0)
       $display("checked %0d profile write responses, offered 2 to %0d cycles after the write, at most %0d allowed",
                profile_responses, profile_response_longest, ProfileWriteWait + 1);

@@ -44,8 +44,9 @@ TOP_ARGS_overlap_cplfull := +always_ready
 TOP_ARGS_overlap_reset := +always_ready
 
 # edges of the fields and of the ports, first match across banks and profiles, ignored command
-# fields, the register map, and result-port stalls at the lookup limit under move chains
-PLAN_CASES := edges priority header registers stall_update
+# fields, the register map, result-port stalls at the lookup limit under move chains, and the beats
+# of a fourth command in progress
+PLAN_CASES := edges priority header registers stall_update intake_beats
 TOP_CASES += $(PLAN_CASES)
 TOP_TESTS += $(addprefix top_,$(PLAN_CASES))
 TESTS += $(addprefix top_,$(PLAN_CASES))
@@ -55,6 +56,9 @@ TOP_SEED_priority := 32
 TOP_SEED_header := 33
 TOP_SEED_registers := 34
 TOP_SEED_stall_update := 35
+TOP_SEED_intake_beats := 36
+# the register read that shows the third insert committed must be taken before the fourth header
+TOP_ARGS_intake_beats := +always_ready
 
 # measuring tests run with every ready held high
 TOP_ARGS_stall := +always_ready
@@ -136,7 +140,7 @@ TOP_SEED_slot_reset := 76
 TOP_SEED_slot_largest := 77
 TOP_SEED_slot_spacing := 78
 # each run has a cycle limit of about three times its length
-TOP_ARGS_slot_full := +always_ready +cycle_limit=25000
+TOP_ARGS_slot_full := +always_ready +cycle_limit=30000
 TOP_ARGS_slot_block_move := +always_ready +cycle_limit=300000
 TOP_ARGS_slot_wrap := +always_ready +cycle_limit=90000
 TOP_ARGS_slot_edges := +always_ready +cycle_limit=45000

@@ -193,7 +193,17 @@ class CaseWriter:
         self.lines.append("rd %03x %08x %x" % (address, data, response))
         return data
 
+    def live(self, address):
+        """Counter read that the testbench checks against its own count of the transfers before it."""
+        self._before_register()
+        self.lines.append("live %03x" % address)
+
     # command port
+
+    def prompt(self, count):
+        """The next command's beats after its header must be taken as offered, and its header must make
+        count commands in progress."""
+        self.lines.append("prompt %d" % count)
 
     def cmd(self, beats):
         self._before_traffic()

@@ -921,6 +921,9 @@ def replay(s, planner, measured):
     w.sync()
     for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
         w.rd(address)
+    # the focus lookups are drawn while the commands run, so their count and hits are known only there
+    for address in (dev.REG_LOOKUPS, dev.REG_HITS):
+        w.live(address)
     return s
 
 
