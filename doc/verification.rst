@@ -474,6 +474,11 @@ same reads.
 
 The measured counts are those of ``make test-top_stress`` in the instrumented
 run of ``make coverage`` on the current RTL, which simulated 79,735 cycles.
+The plain build of ``make test-top_stress`` checks 17,659 results in 79,770
+cycles on the same seed. The testbench draws its gaps and keys with
+``$urandom``, which in Verilator shares its generator with the random initial
+state, so a build with other state draws another stream. That is the likely
+cause of the difference, and it was not traced further.
 The earlier RTL, with one entry per write slot, took 290,755 cycles for the
 same test and gave 11,205, 12,919, 3,045 and 278 results in the four change
 counts. Because commands now finish about three times sooner, fewer lookups

@@ -607,11 +607,13 @@ Each line gives the issue and its reason.
   write is checked in simulation only (`make test-search_arbiter`,
   `make test-reg_block`, `make test-top_profile_wait`).
 - Back-to-back profile writes can slow commit changes to two cycles in
-  eleven. This follows from the nine-cycle bound on a waiting write, and no
-  test measures it.
-- The top-level testbench does not check that the beats after an accepted
-  command header are exempt from the limit of four commands in progress. A
-  design that held them back would only run slower.
+  eleven. The specification bounds only the nine-cycle wait of each write,
+  not the rate of commit changes, so no test measures it.
+- `make test-top_intake_beats` checks that the beats after a header that
+  makes four commands in progress are taken as offered, but only where the
+  command before it is known to be committed. While that command may still
+  wait to be counted, the specification leaves the pause free, and no test
+  checks it.
 - `make faults-range_encoder`, which applies ten deliberate test bugs to
   copies of the range encoder and expects each to fire its own check in
   simulation and in the encoder proof, runs outside CI (about 10 minutes).
@@ -662,8 +664,6 @@ Each line gives the issue and its reason.
   RTL, and m041 differs at the ports only when a plan starts in the first
   cycle after reset, which the engine never does. An equivalence proof of
   m042 and m043 was started with SymbiYosys and stopped without a result.
-- The top-level churn stress does not read the LOOKUPS and HITS counters,
-  because the number of lookups it sends is known only at run time.
 - Starting the expander's emission one cycle later is caught by no test. It
   is not a functional fault and shows only in the printed latency figure of
   `make test-rule_expander`.
@@ -691,11 +691,6 @@ Each line gives the issue and its reason.
   checked only against bounds, and one cut by a reset only for too many
   slots. Whether a staging set was loaded when `make test-top_slot_reset`
   resets the block cannot be seen from the ports.
-- `make test-top_slot_full` fills slots in regions of 1, 2, 3, 5, 6, 7 and 8
-  banks. Full slots of four banks occur in `make test-top_slot_reset`,
-  `make test-top_slot_largest` and `make test-top_slot_geometry`, but no
-  check requires them, so a fault that broke only full slots of four banks
-  could pass the tests unnoticed.
 - The row-wrap pairs of `make test-top_slot_geometry` are rules of one entry,
   so first match inside one rule of several entries across a row wrap is not
   aimed at by any test. In `make test-top_slot_backpressure` random
