@@ -1256,6 +1256,113 @@ the encoder. ``make faults-range_encoder`` applies ten deliberate test bugs to
 copies of the encoder and requires each to fire its own check in the
 ``range_encoder`` test and in the 16-bit encoder proof. It runs outside CI.
 
+Planted faults of the top-level tests
+-------------------------------------
+
+``make faults-top`` shows that the top-level tests catch faults of the units
+behind the ports. Every row of ``dv/top/faults.tsv`` is a deliberate test bug,
+a one-line fault written by hand and applied to a copy of the RTL under the
+build folder, never to the product. The target first runs every test that the
+table names on the unchanged RTL, then applies each row to its own copy and
+runs the row's test there. A row is killed when its test fails, whether by a
+check of the testbench, an assertion in the RTL or a watchdog of the
+testbench. A build error or the wall-clock limit of a row is no kill. The
+result of every row and the first check that failed are written to
+``results.tsv`` in ``build/faults/top``. The target runs outside CI.
+
+Rows ``f101`` to ``f110`` plant faults in the update engine, the commit
+converter and the commit decode of the match resolver. Each row names the
+top-level test most likely to reach its fault. Of these ten rows nine were
+killed and one survived in the run of ``make faults-top``.
+
+.. list-table:: Rows ``f101`` to ``f110`` of ``make faults-top``
+   :header-rows: 1
+   :widths: 8 30 16 46
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - ``f101``
+     - A block moved down by less than its size copies its lowest entries
+       instead of its highest (``ila_update_engine_move``)
+     - ``slot_partial_moves``
+     - Killed by the result check, a miss where the moved rule must hit
+   * - ``f102``
+     - The FULL check refuses an insert that needs exactly the free entries
+       (``ila_update_engine_plan_stage``)
+     - ``overlap_o2``
+     - Killed by the completion check, FULL for the insert that fills the
+       region
+   * - ``f103``
+     - The free count of an odd bank is read from the even bank of its pair
+       (``ila_update_engine_space``)
+     - ``full_churn``
+     - Killed by the completion check, FULL for the first insert into
+       bank 3
+   * - ``f104``
+     - An insert sets the previous link of its upper neighbour to the rule
+       below instead of to itself (``ila_update_engine_links``)
+     - ``delete_chain``
+     - Killed by the completion check while the table fills, 8 entry moves
+       where 16 are due
+   * - ``f105``
+     - A clear range is converted as its first position alone
+       (``ila_commit_convert``)
+     - ``overlap_o1``
+     - Killed by the result check, the result of a key before its change
+       after earlier results had shown the change
+   * - ``f106``
+     - A set or clear range inside one group of 32 rows reaches down to the
+       first row of the group (``ila_match_resolver``)
+     - ``delete_chain``
+     - Killed by the result check, a miss on a rule whose rows share a group
+       with a changed range
+   * - ``f107``
+     - The commit change of a moved block neither clears its old entries
+       nor returns them to the free counts (``ila_update_engine_move``)
+     - ``full_churn``
+     - Killed by the assertion ``a_no_overfill`` of the free counts
+   * - ``f108``
+     - The flag of an insert handed to the write stage is left out of reset
+       (``ila_update_engine_plan_stage``)
+     - ``slot_reset_chain``
+     - Killed by the transfer watchdog, no command taken after the first
+       reset
+   * - ``f109``
+     - The commit vector is left out of reset (``ila_match_resolver``)
+     - ``overlap_reset``
+     - Killed by the result check in cycle 1,806, before the first reset,
+       because the commit vector starts from random values
+   * - ``f110``
+     - The commit change of an insert is offered without room in the
+       completion queue (``ila_update_engine_write_stage``)
+     - ``overlap_cplfull``
+     - Survived, equivalent at the top
+
+Row ``f110`` is waived in ``dv/top/faults_waivers.tsv``, because it cannot
+change what ``ila_top`` does. The command interface takes
+no header while four commands are in progress, counted from the header to the
+transfer of the completion, and both its completion queue and the update
+engine's hold two completions. The engine's queue is full only while the
+interface's is full as well, apart from the cycle after a completion
+transfer, so four completions are waiting and no insert is left to commit.
+Only the engine's own test, which drives the engine's completion ready,
+can hold an insert's commit change for room (``c_commit_waits_for_room``). A
+copy in which that cover point was an assertion ran ``overlap_cplfull``,
+``hazard_profiles``, ``registers`` and ``slot_backpressure`` without firing.
+On a copy run by hand, ``f110`` fails ``test-update_engine`` in its
+overlap-only mode on the overflow check of the engine's completion queue.
+
+Three rows were run once more by hand on copies, outside the make target,
+to find the check that sees them at the ports. With the assertions of the RTL
+compiled out, ``f107`` failed the result check of ``full_churn`` in cycle
+35,838. From a power-up state of zeros (``+verilator+rand+reset+0``),
+``f109`` failed the result check of ``overlap_reset`` on the first lookup of
+the sweep after the first reset, and ``f108`` failed ``slot_reset_chain`` in
+the same cycle as in the make target, so its hang starts at the first reset.
+The unchanged RTL passed both tests from the same power-up state.
+
 Coverage
 --------
 

@@ -31,5 +31,5 @@ mutants-prune:
 
 # hand-planted faults that the top-level tests must catch, outside CI
 faults-top:
-	$(PYTHON) flow/mutants.py run --table dv/top/faults.tsv --build $(BUILD)/faults/top \
-		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) flow/mutants.py run --table dv/top/faults.tsv --waivers dv/top/faults_waivers.tsv \
+		--build $(BUILD)/faults/top --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)

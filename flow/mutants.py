@@ -515,8 +515,8 @@ def run(args):
         return 1
     os.makedirs(args.build, exist_ok=True)
     waived = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
+    if os.path.exists(args.waivers):
+        with open(args.waivers) as handle:
             for line in handle:
                 if line.strip() and not line.startswith("#"):
                     mutant, reason = line.rstrip("\n").split("\t", 1)
@@ -621,6 +621,7 @@ def main():
     parser.add_argument("--units", default=" ".join(UNITS))
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--table", default=TABLE, help="with run, the table of faults to apply")
+    parser.add_argument("--waivers", default=WAIVERS, help="with run, the waivers of that table")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--test-jobs", type=int, default=2)
