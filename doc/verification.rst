@@ -1363,6 +1363,78 @@ the sweep after the first reset, and ``f108`` failed ``slot_reset_chain`` in
 the same cycle as in the make target, so its hang starts at the first reset.
 The unchanged RTL passed both tests from the same power-up state.
 
+Rows ``f201`` to ``f209`` plant faults in the write slots, the commit
+converter's region geometry, the key builder's profile use, the register
+block's profile writes, the result queue, the search arbiter's lookup limit
+and the command intake. Each row names the top-level test aimed at what its
+fault breaks.
+
+.. list-table:: Rows ``f201`` to ``f209`` of ``make faults-top``
+   :header-rows: 1
+   :widths: 8 30 16 46
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - ``f201``
+     - The bank count of a region is taken as its last bank plus one, so
+       only regions from bank 0 convert right (``ila_commit_convert``)
+     - ``slot_geometry``
+     - Killed by the assertion ``a_set_fits`` of the match resolver. It was
+       not run with the assertions compiled out.
+   * - ``f202``
+     - Every load is written into the staging entry of every bank
+       (``ila_write_slots``)
+     - ``slot_geometry``
+     - Killed by the result check in cycle 286,842
+   * - ``f203``
+     - The TCAM write row is taken from the staging set of the action
+       marker (``ila_write_slots``)
+     - ``slot_geometry``
+     - Killed by the result check in cycle 133
+   * - ``f204``
+     - A disabled profile's lookups still search its old region
+       (``ila_key_builder``)
+     - ``slot_profile_writes``
+     - Killed by the result check in cycle 50,205
+   * - ``f205``
+     - A profile write takes effect without waiting for the commit changes
+       in flight (``ila_reg_block``)
+     - ``slot_profile_writes``
+     - Survived, see below
+   * - ``f206``
+     - A profile write is not refused while a command of its profile is in
+       progress (``ila_reg_block``)
+     - ``registers``
+     - Killed by the response check, OKAY where SLVERR is due
+   * - ``f207``
+     - The result queue's bypass is taken while the queue holds results, so
+       a result is lost (``ila_result_queue``)
+     - ``slot_backpressure``
+     - Killed by the result check in cycle 31,152
+   * - ``f208``
+     - The limit of outstanding lookups is one too high
+       (``ila_search_arbiter``)
+     - ``slot_backpressure``
+     - Killed by the port check, ``lookup_tready_o`` high with 15 lookups
+       outstanding
+   * - ``f209``
+     - The limit of four commands in progress also holds back the beats
+       after an accepted header (``ila_cmd_if``)
+     - ``intake_beats``
+     - Killed by the port check, a beat after the header of the fourth
+       command held back
+
+Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
+about 2% longer, but no check of the testbench looked at the beats after a
+header. ``intake_beats`` was written for it from the specification and kills
+it. Row ``f205`` survived ``slot_profile_writes``, ``write_offset``,
+``interleave``, ``profile_wait`` and ``registers``, because the testbench
+checked only that a profile write is answered within 2 to 10 cycles, and the
+faulty copy answered every write after exactly 2. ``make test-reg_block``
+catches it.
+
 Coverage
 --------
 

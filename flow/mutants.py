@@ -584,7 +584,8 @@ def run(args):
         failed = True
     summary = ", ".join(f"{counts.get(name, 0)} {name}" for name in
                         ("killed", "survived", "waived", "timeout", "nobuild", "gone", "unchecked"))
-    print(f"mutants of {' '.join(units)}: {summary}")
+    named = units if args.table == TABLE else sorted({row["unit"] for row in rows})
+    print(f"mutants of {' '.join(named)}: {summary}")
     print(f"mutant run took {wall:.0f} s and {sum(processor.values()):.0f} s of processor time "
           f"on {args.jobs} jobs")
     return 1 if failed else 0
