@@ -166,7 +166,8 @@ records of their case file.
      - Latency around a result-port stall
    * - ``write_offset``
      - A profile write at each offset after the last delete and against a
-       command header
+       command header, with ``STATUS`` polled (`Profile write waits at the
+       top`_)
    * - ``churn_s1`` to ``churn_s3``, ``stress``
      - The churn workload of the specification on three seeds, with the rate
        targets, and the churn stress (next section). Each ends with reads of
@@ -272,7 +273,7 @@ records of their case file.
        registers of the other three profiles, applied and refused, and
        lookups of all four profiles are spread over them, then 220 inserts
        with move chains in one bank of that profile under a steady stream of
-       such writes
+       such writes, with ``STATUS`` polled
    * - ``slot_full``
      - Slots that write every bank of the region, in regions of 1 to 8
        banks. Each region takes a rule of *b* entries at its first
@@ -334,7 +335,8 @@ records of their case file.
        of three banks is then emptied and moved to banks 6 and 7, to bank 5
        and back to banks 5 to 7 while profile 0 moves blocks, and is filled
        in each new region with its inserts between those of profile 0.
-       Lookups of all four profiles are streamed throughout.
+       Lookups of all four profiles are streamed throughout, and ``STATUS``
+       is polled.
    * - ``slot_backpressure``
      - Move chains, deletes of carried blocks and rules deleted and inserted
        again at once, in regions of six and two banks and then of four, three
@@ -487,6 +489,89 @@ stay above their thresholds. A result counts once for each kind of change in
 its window. Two results that both fall inside one command's move chain are
 accepted in either order, because the model does not order the commit changes
 of one chain.
+
+Profile write waits at the top
+------------------------------
+
+A profile write takes effect only more than eight cycles after the acceptance
+of the last commit change, and the ports show that acceptance only through the
+occupied count in bits 29 to 16 of ``STATUS``. Under ``+status_poll`` the
+top-level testbench therefore reads ``STATUS`` whenever a command or a
+register write is in flight and the read channel holds no read of the case
+file. With ``axil_rready_i`` high this gives a read in every second cycle,
+the most that the read channel allows. The polled reads have no expected
+value of their own, and the transfer watchdog does not count them.
+
+The checks below are made on every ``STATUS`` read of every top-level case,
+polled or taken from the case file. A commit change is taken to be accepted
+in the cycle in which ``STATUS`` counts it as made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Earliest response
+     - Two consecutive ``STATUS`` reads taken in cycles *r*\ :sub:`1` and
+       *r*\ :sub:`2` with different occupied counts place a commit change in
+       a cycle from *r*\ :sub:`1` to *r*\ :sub:`2` - 1. A profile write
+       taken in cycle *t* ≥ *r*\ :sub:`2` takes effect no earlier than cycle
+       *r*\ :sub:`1` + 9, so its response must not be offered before cycle
+       *r*\ :sub:`1` + 10. The latest such pair is used. A commit change in
+       cycle *t* is not used, because the specification does not say whether
+       a write taken in that cycle waits for it.
+   * - Bit 4 high
+     - A ``STATUS`` read taken from cycle *t* + 2 up to two cycles before the
+       response of a profile write taken in cycle *t*
+   * - Bit 4 low
+     - A ``STATUS`` read taken at least two cycles after the response of the
+       last write taken in or before its cycle, or with no write taken since
+       reset
+
+Bit 4 may show the cycle of the read or the cycle before it, and a write may
+count as waiting in the cycle it is taken and in the cycle it takes effect, so
+the reads next to those cycles are not checked. A write is held to a later
+bound when *r*\ :sub:`1` + 10 lies after *t* + 2. Only inserts and deletes
+change the occupied count, so the bound is reached most often under the
+back-to-back deletes of ``profile_wait``. A run under ``+status_poll`` fails
+when it holds no write to a later bound, or when it never checks bit 4 high
+or never checks it low.
+
+.. list-table:: Reach of the checks on the current RTL
+   :header-rows: 1
+
+   * - Make target
+     - Profile writes
+     - Held to a later bound
+     - Bit 4 high
+     - Bit 4 low
+     - Polled reads
+   * - ``make test-top_slot_profile_writes``
+     - 3,936
+     - 13
+     - 364
+     - 42,706
+     - 50,881
+   * - ``make test-top_profile_wait``
+     - 2,960
+     - 185
+     - 617
+     - 13,393
+     - 17,550
+   * - ``make test-top_write_offset``
+     - 54
+     - 3
+     - 3
+     - 1,171
+     - 1,233
+
+Row ``f205`` of ``make faults-top`` lets a profile write take effect at once,
+so every write is answered two cycles after it is taken, which the window of
+2 to 10 cycles accepts. Run alone with the script of that target,
+``slot_profile_writes`` failed on the earliest-response check in cycle 25,561,
+on a write taken in cycle 25,559 after reads in cycles 25,554 and 25,556 had
+shown a commit change.
 
 Traceability
 ------------
@@ -802,6 +887,8 @@ Interface specification
      - Reset values of every register, every offset read, ``STATUS`` bits
        3 to 0 while completions are held and against the cycle of a header,
        and bits 29 to 16 with an insert committed but its completion held.
+       Bit 4 of every ``STATUS`` read at the top against the profile writes
+       around it (`Profile write waits at the top`_).
        A counter read under traffic must equal the testbench's own count of
        the transfers before the cycle in which the read is taken. The churn
        cases read ``LOOKUPS`` and ``HITS`` in the same way once their
@@ -813,7 +900,8 @@ Interface specification
      - Every refusal cause, the delay after the last commit change, a write
        against a header of the same profile. Every profile write response
        at the top within 10 cycles of the write, also under back-to-back
-       deletes of another profile. A write can change the results
+       deletes of another profile, and no earlier than the commit changes
+       that ``STATUS`` reads show allow. A write can change the results
        of its profile only once the profile has no rule, so at the top the
        settings used by a lookup show only against a rule just deleted,
        which ``write_offset`` places at every offset from the last delete.
@@ -833,11 +921,15 @@ These requirements have no check, or are checked only in part:
 * An error in the cycle of the clear of its bit is checked at the top only
   for an unmapped read against the clear of ADDRESS. The other meetings are
   checked by ``reg_block``.
-* ``STATUS`` bit 4, and a profile register read while a write to it waits,
-  are checked only against the register model of ``reg_block``, because the
-  cycle in which a waiting write takes effect depends on commit changes that
-  the ports do not show.
-  The occupied count of ``STATUS`` is read at the top only well after or well
+* A profile register read while a write to it waits is checked only against
+  the register model of ``reg_block``. ``STATUS`` bit 4 is checked at the top
+  only in the reads that lie clear of the cycle a write is taken and the
+  cycle it takes effect.
+* At the top, the earliest response of a profile write is checked only where
+  ``STATUS`` reads show a change of the occupied count, which moves do not
+  make. The latest response is checked against the bound of 10 cycles alone,
+  because an unchanged count does not show that no commit change was made.
+  The exact value of the occupied count is read only well after or well
   before the commit change of a command.
 * At the top, ``lookup_tready_o`` is not checked to be low exactly when a
   write is waiting, because the testbench cannot see the waiting write.
@@ -1402,7 +1494,9 @@ fault breaks.
      - A profile write takes effect without waiting for the commit changes
        in flight (``ila_reg_block``)
      - ``slot_profile_writes``
-     - Survived, see below
+     - Killed by the earliest-response check of ``+status_poll`` in cycle
+       25,561, a write answered two cycles after it was taken although a
+       commit change had been made in cycle 25,554 or 25,555
    * - ``f206``
      - A profile write is not refused while a command of its profile is in
        progress (``ila_reg_block``)
@@ -1429,11 +1523,12 @@ fault breaks.
 Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
 about 2% longer, but no check of the testbench looked at the beats after a
 header. ``intake_beats`` was written for it from the specification and kills
-it. Row ``f205`` survived ``slot_profile_writes``, ``write_offset``,
+it. Row ``f205`` first survived ``slot_profile_writes``, ``write_offset``,
 ``interleave``, ``profile_wait`` and ``registers``, because the testbench
 checked only that a profile write is answered within 2 to 10 cycles, and the
-faulty copy answered every write after exactly 2. ``make test-reg_block``
-catches it.
+faulty copy answered every write after exactly 2. The polled ``STATUS``
+checks of `Profile write waits at the top`_ were written for it from the
+specification and kill it.
 
 Coverage
 --------

@@ -15,6 +15,8 @@ module ila_top_tb;
   localparam logic [3:0] OpInsert = 4'd1;
   localparam logic [3:0] OpDelete = 4'd2;
   localparam logic [3:0] StatusOk = 4'd0;
+  localparam logic [11:0] StatusAddress = 12'h008;
+  localparam int CommitSettle = 8;
 
   localparam int ClockPs = 2222;
   localparam real ClockHz = 450.0e6;
@@ -329,6 +331,11 @@ module ila_top_tb;
   int      axi_wait;
   int      axi_epoch;
 
+  // STATUS reads of the poller, offered only while the read channel has no read of the case
+  bit      status_poll;
+  bit      poll_busy;
+  logic    ar_poll = 1'b0;
+
   function automatic bit registers_idle();
     return writes.size() == 0 && reads.size() == 0;
   endfunction
@@ -346,9 +353,11 @@ module ila_top_tb;
       write_offer = null;
       read_offer = null;
       axi_wait = 0;
+      poll_busy = 1'b0;
       awvalid <= 1'b0;
       wvalid <= 1'b0;
       arvalid <= 1'b0;
+      ar_poll <= 1'b0;
       aw_moved = 1'b0;
       w_moved = 1'b0;
       b_moved = 1'b0;
@@ -366,7 +375,9 @@ module ila_top_tb;
       total_registers++;
       axi_wait = pick_gap();
     end
-    if (r_moved) begin
+    if (r_moved && poll_busy) begin
+      poll_busy = 1'b0;
+    end else if (r_moved) begin
       if (reads.size() == 0 || reads[0] == read_offer) $fatal(1, "%s: read response without a read", where(0));
       if (rdata !== reads[0].data || rresp !== reads[0].resp)
         $fatal(1, "%s: rd %03h: rdata %08h rresp %0d, expected %08h %0d", where(reads[0].line), reads[0].addr, rdata,
@@ -387,6 +398,7 @@ module ila_top_tb;
     end
     if (ar_moved) begin
       arvalid <= 1'b0;
+      ar_poll <= 1'b0;
       read_offer = null;
     end
     if (write_offer != null && aw_wait == -2 && w_wait == -2) write_offer = null;
@@ -410,7 +422,9 @@ module ila_top_tb;
       automatic bit early = plain && !relaxed() && $urandom % 100 < 30 &&
                             (head.write ? writes.size() == 1 && reads.size() == 0 : reads.size() == 1 && writes.size() == 0);
       automatic bit start = 1'b0;
-      if (!registers_idle() && !early) begin
+      if (!head.write && poll_busy) begin
+        // the poll read is answered first
+      end else if (!registers_idle() && !early) begin
         // wait for the responses
       end else if (head.after_cpl) begin
         if (head.gate < 0 && skew_cpl_hold && cpl_tvalid) head.gate = now + head.skew;
@@ -447,8 +461,17 @@ module ila_top_tb;
           araddr <= item.addr;
           arvalid <= 1'b1;
         end
-        start = item.together && axi_queue.size() != 0 && axi_queue[0].write != item.write;
+        start = item.together && axi_queue.size() != 0 && axi_queue[0].write != item.write &&
+                (axi_queue[0].write || !poll_busy);
       end
+    end
+
+    // status poll
+    if (poll_wanted() && !poll_busy && read_offer == null && reads.size() == 0) begin
+      poll_busy = 1'b1;
+      araddr <= StatusAddress;
+      arvalid <= 1'b1;
+      ar_poll <= 1'b1;
     end
   end
 
@@ -521,6 +544,80 @@ module ila_top_tb;
 
   int  last_cpl_move;
   int  occupancy;
+
+  // profile write waits seen through STATUS, whose entry count shows the commit changes made by the end
+  // of the cycle before the read. Two reads with different counts place a commit change in the cycles
+  // from the first read to the one before the second.
+  int  read_taken[$];
+  bit  read_status[$];
+  bit  read_polled[$];
+  int  status_taken[$];
+  int  status_entries[$];
+  int  write_taken[$];
+  int  write_answered[$];
+  bit  write_profile[$];
+  bit  write_pruned;
+  int  wait_taken[$];
+  int  wait_answered[$];
+  int  wait_writes;
+  int  wait_constrained;
+  int  waiting_high;
+  int  waiting_low;
+  int  total_polls;
+
+  function automatic bit poll_wanted();
+    bit plain = axi_queue.size() == 0 || (axi_queue[0].write && !axi_queue[0].prompt && !axi_queue[0].together);
+    return status_poll && !in_reset && plain &&
+           (cmds_in_progress != 0 || cmd_queue.size() != 0 || cmd_cur != null || writes.size() != 0 ||
+            axi_queue.size() != 0);
+  endfunction
+
+  // The last commit change before a write taken in cycle t was accepted no earlier than the first read
+  // of the latest pair with different counts whose second read is taken by cycle t. A commit change in
+  // cycle t itself is left out, because the specification does not say whether the write waits for it.
+  function automatic void check_wait(int taken, int answered);
+    int first = -1;
+    int second = -1;
+    int due;
+    for (int i = 0; i + 1 < status_taken.size(); i++) begin
+      if (status_taken[i + 1] <= taken && status_entries[i] != status_entries[i + 1]) begin
+        first = status_taken[i];
+        second = status_taken[i + 1];
+      end
+    end
+    wait_writes++;
+    if (first < 0) return;
+    due = first + CommitSettle + 2;
+    if (due <= taken + 2) return;
+    wait_constrained++;
+    if (answered < due)
+      $fatal(1, "%s", $sformatf({"%s: profile write taken in cycle %0d answered in cycle %0d, but STATUS reads taken",
+                                 " in cycles %0d and %0d show a commit change made in or after cycle %0d, so the",
+                                 " answer is due no earlier than cycle %0d"}, where(0), taken, answered, first, second,
+                                first, due));
+  endfunction
+
+  // Bit 4 may show the cycle of the read or the one before, and a write may count as waiting in the
+  // cycle it is taken and the one it takes effect, so only the cycles clear of both are checked.
+  function automatic void check_waiting(int taken, logic flag);
+    int k = write_taken.size() - 1;
+    while (k >= 0 && write_taken[k] > taken) k--;
+    if (k >= 0 && write_profile[k] && taken >= write_taken[k] + 2 &&
+        (write_answered[k] < 0 || taken <= write_answered[k] - 2)) begin
+      waiting_high++;
+      if (flag !== 1'b1)
+        $fatal(1, "%s: STATUS read taken in cycle %0d shows no waiting write, the profile write taken in cycle %0d %s",
+               where(0), taken, write_taken[k], write_answered[k] < 0 ? "is not answered yet" :
+               $sformatf("was answered in cycle %0d", write_answered[k]));
+    end else if (k >= 0 ? write_answered[k] >= 0 && write_answered[k] <= taken - 2 : !write_pruned) begin
+      waiting_low++;
+      if (flag !== 1'b0)
+        $fatal(1, "%s: STATUS read taken in cycle %0d shows a waiting write, %s", where(0), taken,
+               k < 0 ? "no write was taken since reset" :
+               $sformatf("the last write was taken in cycle %0d and answered in cycle %0d", write_taken[k],
+                         write_answered[k]));
+    end
+  endfunction
 
 
   // a focus lookup takes a key of a command in flight, half of the time of the oldest one, whose
@@ -665,6 +762,7 @@ module ila_top_tb;
     automatic bit ar_moved = arvalid && arready;
     automatic bit r_moved = rvalid && rready;
     automatic bit first_after = was_in_reset && !in_reset;
+    automatic bit read_counted = (ar_moved && !ar_poll) || (r_moved && !(read_polled.size() != 0 && read_polled[0]));
     automatic bit busy;
     was_in_reset = in_reset;
     if (verbose) begin
@@ -679,6 +777,17 @@ module ila_top_tb;
     end
 
     if (in_reset) begin
+      read_taken.delete();
+      read_status.delete();
+      read_polled.delete();
+      status_taken.delete();
+      status_entries.delete();
+      write_taken.delete();
+      write_answered.delete();
+      write_profile.delete();
+      write_pruned = 1'b0;
+      wait_taken.delete();
+      wait_answered.delete();
       if (started && (lookup_tready || cmd_tready || awready || wready || arready || result_tvalid || cpl_tvalid || bvalid || rvalid))
         $fatal(1, "%s: %s", where(0), quiet_image());
     end else begin
@@ -854,7 +963,7 @@ module ila_top_tb;
         r_pending = 1'b1;
         r_due = now + 1;
         last_read_move = now;
-        foreach (reads[k]) begin
+        if (!ar_poll) foreach (reads[k]) begin
           if (!reads[k].taken) begin
             reads[k].taken = 1'b1;
             if (reads[k].live) begin
@@ -864,6 +973,52 @@ module ila_top_tb;
             break;
           end
         end
+      end
+
+      // waits against STATUS
+      if (bvalid && write_answered.size() != 0 && write_answered[$] < 0) begin
+        write_answered[$] = now;
+        if (write_profile[$]) begin
+          wait_taken.push_back(write_taken[$]);
+          wait_answered.push_back(now);
+        end
+      end
+      if (aw_moved) begin
+        write_taken.push_back(now);
+        write_answered.push_back(-1);
+        write_profile.push_back(b_profile);
+        if (write_taken.size() > 16) begin
+          void'(write_taken.pop_front());
+          void'(write_answered.pop_front());
+          void'(write_profile.pop_front());
+          write_pruned = 1'b1;
+        end
+      end
+      if (r_moved && read_taken.size() != 0) begin
+        if (read_polled[0] && rresp !== 2'b00) $fatal(1, "%s: STATUS poll answered with rresp %0d", where(0), rresp);
+        if (read_status[0] && rresp === 2'b00) begin
+          status_taken.push_back(read_taken[0]);
+          status_entries.push_back(int'(rdata[29:16]));
+          if (status_taken.size() > 64) begin
+            void'(status_taken.pop_front());
+            void'(status_entries.pop_front());
+          end
+          check_waiting(read_taken[0], rdata[4]);
+        end
+        if (read_polled[0]) total_polls++;
+        void'(read_taken.pop_front());
+        void'(read_status.pop_front());
+        void'(read_polled.pop_front());
+      end
+      if (ar_moved) begin
+        read_taken.push_back(now);
+        read_status.push_back(araddr[11:2] == StatusAddress[11:2]);
+        read_polled.push_back(ar_poll);
+      end
+      while (wait_taken.size() != 0 && (read_taken.size() == 0 || read_taken[0] > wait_taken[0])) begin
+        check_wait(wait_taken[0], wait_answered[0]);
+        void'(wait_taken.pop_front());
+        void'(wait_answered.pop_front());
       end
 
       // counters, after the reads of this cycle have taken their values
@@ -892,7 +1047,7 @@ module ila_top_tb;
     // watchdog
     busy = lookup_queue.size() != 0 || outstanding.size() != 0 || lookup_inflight.size() != 0 || cmd_queue.size() != 0 ||
            cpl_expect.size() != 0 || axi_queue.size() != 0 || !registers_idle();
-    if (lookup_moved || result_moved || cmd_moved || cpl_moved || aw_moved || b_moved || ar_moved || r_moved || !busy) quiet = 0;
+    if (lookup_moved || result_moved || cmd_moved || cpl_moved || aw_moved || b_moved || read_counted || !busy) quiet = 0;
     else quiet++;
     if (quiet > WatchdogCycles) $fatal(1, "%s: watchdog, no transfer for %0d cycles", where(0), quiet);
     if (now > cycle_limit) $fatal(1, "%s: watchdog, run longer than %0d cycles", where(0), cycle_limit);
@@ -941,12 +1096,12 @@ module ila_top_tb;
   function automatic bit drained();
     return !in_reset && lookup_queue.size() == 0 && lookup_inflight.size() == 0 && outstanding.size() == 0 &&
            cmd_queue.size() == 0 && cmd_cur == null && cpl_expect.size() == 0 && axi_queue.size() == 0 &&
-           registers_idle();
+           registers_idle() && !poll_busy;
   endfunction
 
   function automatic bit ports_quiet();
     return !in_reset && cmd_queue.size() == 0 && cmd_cur == null && cpl_expect.size() == 0 && axi_queue.size() == 0 &&
-           registers_idle();
+           registers_idle() && !poll_busy;
   endfunction
 
   task automatic wait_drained();
@@ -1125,6 +1280,7 @@ module ila_top_tb;
     void'($value$plusargs("name=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     always_ready = $test$plusargs("always_ready");
+    status_poll = $test$plusargs("status_poll");
     stress_check = $test$plusargs("stress");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
@@ -1302,7 +1458,7 @@ module ila_top_tb;
           automatic axi_item write;
           if (i + 2 >= cases.records.size() || cases.records[i + 1].kind != REC_RD || cases.records[i + 2].kind != REC_CFG)
             $fatal(1, "%s: pair must be followed by a rd and a cfg record", where(r.line));
-          while (axi_queue.size() != 0 || !registers_idle()) @(negedge clk);
+          while (axi_queue.size() != 0 || !registers_idle() || poll_busy) @(negedge clk);
           read = make_axi(cases.records[i + 1]);
           write = make_axi(cases.records[i + 2]);
           read.prompt = 1'b1;
@@ -1354,6 +1510,17 @@ module ila_top_tb;
     if (profile_responses != 0)
       $display("checked %0d profile write responses, offered 2 to %0d cycles after the write, at most %0d allowed",
                profile_responses, profile_response_longest, ProfileWriteWait + 1);
+    if (wait_writes != 0 || waiting_high != 0 || waiting_low != 0 || status_poll) begin
+      $display("checked %0d profile write responses against the commit changes that STATUS reads show, %0d held to a later bound, over %0d STATUS polls",
+               wait_writes, wait_constrained, total_polls);
+      $display("checked STATUS bit 4 high in %0d reads taken while a profile write waited, low in %0d taken with none waiting",
+               waiting_high, waiting_low);
+    end
+    if (wait_taken.size() != 0)
+      $fatal(1, "%s: %0d profile write responses never checked against STATUS", test_name, wait_taken.size());
+    if (status_poll && (wait_constrained == 0 || waiting_high == 0 || waiting_low == 0))
+      $fatal(1, "%s: the STATUS polls held no profile write to a later bound or did not see bit 4 both high and low",
+             test_name);
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();

@@ -71,6 +71,10 @@ TOP_ARGS_stress := +stress
 TOP_ARGS_region_isolation := +always_ready +tcam_idle=hold
 TOP_ARGS_region_isolation_random := +tcam_idle=random
 
+# STATUS read whenever the read channel is free, to hold each profile write to the commit changes it shows
+TOP_ARGS_write_offset := +status_poll
+TOP_ARGS_profile_wait := +status_poll
+
 # exact region fills, profiles interleaved, a full region churned, reset inside a packet or a move
 # chain, a random four-profile soak, and profile writes under back-to-back deletes of another profile
 REVIEW_CASES := exact_fill interleave full_churn reset_packet profile_soak profile_wait
@@ -163,7 +167,7 @@ TOP_SEED_slot_backpressure := 83
 TOP_SEED_slot_reset_chain := 84
 TOP_SEED_slot_partial_moves := 85
 TOP_ARGS_slot_geometry := +always_ready +cycle_limit=3000000
-TOP_ARGS_slot_profile_writes := +always_ready +cycle_limit=400000
+TOP_ARGS_slot_profile_writes := +always_ready +cycle_limit=400000 +status_poll
 # random gaps and ready outside the stalls
 TOP_ARGS_slot_backpressure := +cycle_limit=600000
 TOP_ARGS_slot_reset_chain := +always_ready +cycle_limit=1000000
