@@ -132,6 +132,7 @@ CI.
 | `make formal-ci` | The range encoder proofs, the ordering proofs except the atomicity task with the bounded ones at smaller depths, and the expansion proofs of every mode at 4-bit fields and of the chunk-4 modes at 8 bits | yes |
 | `make formal`, `make formal-<group>-<task>` | Every proof, or one task | no |
 | `make mutants` | The deliberate test bugs of `flow/mutants.tsv`, each on a copy of the RTL against its test | yes |
+| `make faults-top` | The deliberate test bugs of `dv/top/faults.tsv`, planted by hand, each on a copy of the RTL against its top-level test | no |
 | `make gls-rtl` | The gate-level testbench and case on the RTL in Verilator | yes |
 | `make synth` | ASAP7 synthesis of `ila_top` (or `SYNTH_DESIGN=<module>`) and timing of the netlist | no |
 | `make gls` | The netlist of `make synth` in Icarus | no |
@@ -243,7 +244,9 @@ move chain carries, an insert and a delete of one rule back to back, a full
 region refilled by an insert and a delete together and reset across a chain,
 with lookups aimed at the rules in flight and every result and completion
 checked against the model. A profile register write takes effect within nine
-cycles even under back-to-back deletes (`make test-top_profile_wait`), because
+cycles even under back-to-back deletes, and not before the commit changes that
+polled `STATUS` reads show allow (`make test-top_profile_wait`,
+`make test-top_slot_profile_writes`, `make test-top_write_offset`), because
 commit changes wait while it waits.
 
 Thirteen slot tests (`make test-top_slot_<name>`) aim at the interleaved order
@@ -635,10 +638,12 @@ Each line gives the issue and its reason.
   because every property it checks also follows from the exact result that
   the reference task checks in CI, there to depth 24. That was concluded by
   reading the properties, not shown by a tool.
-- The top-level overlap tests (`make test-top_overlap_o1` and the others)
-  were written from the specification and have not been shown to catch a
-  planted fault of the engine at the top level. Planted faults in copies of
-  the engine were caught by `make test-update_engine`.
+- `make faults-top` runs outside CI. Each of its 19 planted faults runs
+  against one top-level test on one seed. Row f110, a commit change offered
+  without room for its completion, is waived, because the command interface's
+  limit of four commands keeps the engine's completion queue from filling
+  while an insert commits, so no stimulus at the ports tells it from the RTL.
+  `make test-update_engine` catches it.
 - The top-level model does not order the commit changes within one move
   chain, so two results that both fall inside a chain are accepted in either
   order, and a fault that swapped two commit changes of one chain would pass
