@@ -1348,6 +1348,32 @@ the encoder. ``make faults-range_encoder`` applies ten deliberate test bugs to
 copies of the encoder and requires each to fire its own check in the
 ``range_encoder`` test and in the 16-bit encoder proof. It runs outside CI.
 
+Seed sweeps
+-----------
+
+Every top-level test runs on one fixed seed in CI. Other seeds can be run
+without editing a file, by setting both the testbench seed and the case
+generator's seed on the command line, for example::
+
+   make test-top_churn_s1 TOP_SEED_churn_s1=2001 \
+        "TOP_GEN_churn_s1=dv/model/ila_cases.py --seed 2001"
+
+(the generator is ``dv/top/ila_top_cases.py`` or ``dv/top/ila_slot_cases.py``
+for the cases that name it in ``dv/top/test.mk``). A sweep of 27 random
+top-level tests on ten new seeds each, 282 runs in all with the reruns, found
+no design fault. On the 30 new churn seeds the lowest command rate was
+2.41 million a second, the lowest lookup rate 0.9558 and the longest latency
+14 cycles. Nine runs failed in their case generator before simulation. In
+``slot_wrap`` the random insert sometimes moved too few blocks or hid a rule
+of its group entirely, and in ``full_churn`` an emptied region made the
+generator expect FULL where the budget check (BUDGET) comes first. Both
+generators were fixed, the fixes leave the case files of the CI seeds
+unchanged, and the failing seeds then passed. For many of the tests a new
+seed changes only actions, keys and expected results, not the commands, and
+under ``+always_ready`` the testbench seed changes only the initial state, so
+the sweep reached less than its run count suggests. It runs in no make
+target.
+
 Planted faults of the top-level tests
 -------------------------------------
 

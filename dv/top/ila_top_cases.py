@@ -1676,6 +1676,20 @@ def case_slot_block_move(seed=SEED_SLOT_BLOCK):
     return s
 
 
+def covers(first, second):
+    return all(a[0] <= b[0] and b[1] <= a[1] for a, b in zip(first.ranges[:2], second.ranges[:2]))
+
+
+def hidden(specs, new):
+    """True when a new rule covers a later rule of its group, or an earlier rule of its group covers it."""
+    for spec in specs:
+        if spec.profile != new.profile or spec.group != new.group or spec.number == new.number:
+            continue
+        if covers(new, spec) if spec.number > new.number else covers(spec, new):
+            return True
+    return False
+
+
 # move chains whose blocks start and end in the middle of a row of the region
 
 def case_slot_wrap(seed=SEED_SLOT_WRAP):
@@ -1694,14 +1708,20 @@ def case_slot_wrap(seed=SEED_SLOT_WRAP):
             banks = banks_of(regions, profile)
             low, _ = bounds_of(regions, profile)
             present = sorted(n for n in s.specs if s.specs[n].profile == profile and n < low + 880)
-            start = rng.choice(present[2:-10])
-            size = rng.choice((5, 7, 9, 11)) + turn
-            new = Spec(profile, start + 1, shaped(size, turn), group=present[present.index(start) + 1])
-            outcome, _ = s.trial(new)
-            bases = {old[0] % banks for old in outcome.moved.values()}
-            if len(outcome.moved) < 3 or len(bases) < 2:
-                raise AssertionError("rule %d moves %d blocks at %d row offsets" % (
-                    new.number, len(outcome.moved), len(bases)))
+
+            # draw again when the insert moves too few blocks, or when it and a rule of its group hide one
+            # another from every lookup, because the sweep after the run needs every rule found
+            for _ in range(100):
+                start = rng.choice(present[2:-10])
+                size = rng.choice((5, 7, 9, 11)) + turn
+                new = Spec(profile, start + 1, shaped(size, turn), group=present[present.index(start) + 1])
+                outcome, _ = s.trial(new)
+                bases = {old[0] % banks for old in outcome.moved.values()}
+                if len(outcome.moved) >= 3 and len(bases) >= 2 and not hidden(s.specs.values(), new):
+                    break
+            else:
+                raise AssertionError("no insert of profile %d moves three blocks at two row offsets with every rule "
+                                     "found" % profile)
             w.comment("rule %d of %d entries moves %d blocks in a region of %d banks" % (
                 new.number, new.count, len(outcome.moved), banks))
             s.later_add(new)

@@ -1499,14 +1499,17 @@ def case_full_churn(seed=SEED_FULL_CHURN):
     w.stream(4000)
     for turn in range(60):
         present = sorted(r for r in s.present if s.present[r][0] == 0)
-        victims = s.rng.sample(present, 1 if turn % 3 else 2)
+        victims = s.rng.sample(present, min(len(present), 1 if turn % 3 else 2))
         for number in victims:
             s.wide_delete(0, number)
         if turn % 4 == 0:
             s.wide_delete(0, absent(), dev.ST_NOT_FOUND)
         free = w.device.free(0)
-        s.wide_insert(0, victims[0] if turn % 2 else absent(), field_counts(above(free)), dev.ST_FULL,
-                      variant=turn)
+
+        # on some seeds the region runs down to one rule and the deletes empty it. One entry more than is
+        # free is then above the budget of 1,024, and BUDGET is reported ahead of FULL.
+        refusal = dev.ST_FULL if above(free) <= 1024 else dev.ST_BUDGET
+        s.wide_insert(0, victims[0] if turn % 2 else absent(), field_counts(above(free)), refusal, variant=turn)
         if turn % 5 == 0:
             s.wide_insert(1, 3500, (1, 1, 1), dev.ST_EXISTS)
         number = victims[0] if turn % 2 else absent()
