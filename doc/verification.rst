@@ -1515,7 +1515,7 @@ fault breaks.
      - A disabled profile's lookups still search its old region
        (``ila_key_builder``)
      - ``slot_profile_writes``
-     - Killed by the result check in cycle 50,205
+     - Killed by the result check in cycle 54,200
    * - ``f205``
      - A profile write takes effect without waiting for the commit changes
        in flight (``ila_reg_block``)
@@ -1546,7 +1546,10 @@ fault breaks.
      - Killed by the port check, a beat after the header of the fourth
        command held back
 
-Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
+One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
+18 rows and waived ``f110``, in 1,205 s and 1,748 s of processor time on a
+machine that was also running two layouts. The cycles above are those of that
+run. Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
 about 2% longer, but no check of the testbench looked at the beats after a
 header. ``intake_beats`` was written for it from the specification and kills
 it. Row ``f205`` first survived ``slot_profile_writes``, ``write_offset``,
