@@ -390,16 +390,6 @@ cycle 19,361 in a build without public signals and at 19,339 with them), most
 likely because Verilator then draws its random initial values in another
 order. This was not traced further.
 
-Nineteen further faults were planted by hand against the top-level tests, in
-the update engine, the commit path, the write slots, the register block, the
-key builder, the result queue, the search arbiter and the command intake
-(`dv/top/faults.tsv`, `make faults-top`, outside CI). One run killed 18 and
-waived one (f110) that no stimulus at the ports can tell from the RTL. Two
-rows had first survived, a profile write that does not wait for commit
-changes in flight and command beats held back behind a fourth header, and the
-checks that now kill them were written for them from the specification
-(`doc/verification.rst`, Planted faults of the top-level tests).
-
 The rows of the update engine's own test run it with `+overlap_only`, which
 ends the test after its first section, the overlap cases (about 48,000 of its
 2.5 million cycles). Every engine row is caught there, by a testbench check or
@@ -419,6 +409,16 @@ top-level build with its three tests (200 s). A fault in the update engine
 took 34 s on average, half of it in Verilator itself, and a fault in another
 unit 8 s. Without ccache every mutant compiles its whole model, and that case
 has not been timed.
+
+Nineteen further faults were planted by hand against the top-level tests, in
+the update engine, the commit path, the write slots, the register block, the
+key builder, the result queue, the search arbiter and the command intake
+(`dv/top/faults.tsv`, `make faults-top`, outside CI). One run killed 18 and
+waived one (f110) that no stimulus at the ports can tell from the RTL. Two
+rows had first survived, a profile write that does not wait for commit
+changes in flight and command beats held back behind a fourth header, and the
+checks that now kill them were written for them from the specification
+(`doc/verification.rst`, Planted faults of the top-level tests).
 
 ## Layout and gate-level results
 
