@@ -12,12 +12,10 @@ export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_sta
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-342 -exclude right:0-342
 
-# The flops sit in the channels between the macros, as in the other RAM units, so they get the
-# same small clock clusters. These values and the hold margin below were measured on the action
-# fetch and the neighbour links, not on this floorplan.
-export CTS_CLUSTER_SIZE = 10
-export CTS_CLUSTER_DIAMETER = 20
+# CTS clusters the sinks itself here, because the small clusters of the other RAM units left a
+# hold violation at CTS on this die that repair could not close.
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time, and routing moves
-# the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack.
+# the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack. The
+# margin was measured on the action fetch and the neighbour links, not on this floorplan.
 export HOLD_SLACK_MARGIN = 50

@@ -479,6 +479,9 @@ The RAM units use their own floorplan files: a 50 ps hold margin, because
 routing moves the flop clocks earlier than the RAM clocks by up to 55 ps
 against the global-route estimate, and clock clusters of 10 sinks within
 20 um, which cut the flop skew of the action fetch from 234 ps to 136 ps.
+The write stage leaves the clusters to CTS, because on its die the small
+clusters left a hold violation that repair could not close (see the known
+issues).
 The write stage places its 76 mirror macros in two rows of 19 columns, each
 column holding the four macros of one 39-bit slice of the mirror word as two
 facing pairs, on a die of 993 by 370 um.
@@ -563,6 +566,18 @@ Each line gives the issue and its reason.
   its first attempt. `make synth` and `make gls` have not been rerun since the
   layout-only define `ILA_LAYOUT_NARROW_KEY` was added to `ila_pkg`, whose
   default branch is unchanged.
+- The write stage has been taken only up to global routing on the current
+  RTL, by the flow's own `cts` and `grt` targets on one thread with the
+  settings of `make pnr-ila_update_engine_write_stage`. With the earlier
+  clusters of 10 sinks within 20 um, a leaf cluster in the top strip hung on
+  a wire of about 330 um from its branch, and the flop clocks spread over
+  433 ps at the BC corner. With automatic clusters CTS still reports 381 ps
+  of setup skew, so hold repair inserts 29,784 buffers. Global routing of
+  the earlier tree (76,286 nets, 33,368 of them hold buffers) found no
+  overflow on any layer, with M3 the fullest at 17%, and pin access alone
+  took 48 minutes on one thread. That step was stopped for machine memory in
+  its repair after routing, so it has no timing after global routing.
+  Detailed routing has not been run on this floorplan.
 - The layout of the action fetch (16 RAM macros in one row of eight part
   pairs on a 422 by 200 um die) passes BC hold by only 4.2 ps. Hold repair
   inserted 6,541 buffers (`make pnr-ila_action_fetch`) against the 50 ps margin
