@@ -507,7 +507,7 @@ flow itself. Layouts of earlier RTL are not kept.
 | `ila_commit_convert` | whole | 5,723 | 644 | +579.5 | +13.3 | +1,471.6 | +24.1 | 0 | 16 min, 4 threads | pass |
 | `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 16,717 | 2,370 | +585.3 | +58.5 | +929.3 | +37.6 | 0 | 35 min, 4 threads | pass |
 | `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 38 min, 2 threads | pass |
-| `ila_rule_expander_buffer` | submodule | – | – | – | – | – | – | – | – | no layout yet |
+| `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 159 min, 4 threads | pass |
 | `ila_rule_expander_emit` | submodule | 17,501 | 1,859 | +872.1 | +42.6 | +1,289.3 | +33.8 | 0 | 151 min, 4 threads | pass |
 | `ila_update_engine_plan_stage` | submodule | 9,747 | 1,135 | +443.1 | +31.1 | +965.8 | +31.4 | 0 | 24 min, 4 threads | pass |
 | `ila_update_engine_order` | submodule | 5,319 | 726 | +1,011.4 | +30.9 | +1,427.4 | +35.0 | 0 | 26 min, 2 threads | pass |
