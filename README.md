@@ -149,14 +149,27 @@ installed, because those have no Debian package that fits. The tools used are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
 
-A run of `.ci/run` on a fresh clone with an empty HOME, held to two cores of
-a shared 8-core machine (`taskset -c 0,1`, so `nproc` gave 2 and CI ran two
-jobs), took 2,639 s (44 minutes) while two layouts, proofs and simulations
-kept the other cores and those two busy: lint 12 s, elab 26 s,
-`make formal-ci` 375 s, mutants 779 s (1,461 s of processor time), `make
-gls-rtl` 39 s and the coverage run 1,408 s, with all 79 tests passing. The
-previous run, before the changes below, took 4,193 s on all eight cores and
-300 minutes of processor time.
+Runs of `.ci/run` on a fresh clone with an empty HOME, held to two cores of a
+shared 8-core machine (`taskset -c 0,1`, so `nproc` gave 2 and CI ran two
+jobs) at lower priority than the layouts on the same machine, took these
+times. Both passed, with every line, branch and cover point of the RTL
+covered.
+
+| Stage | Latest run, 80 tests | Run before, 79 tests |
+|---|---|---|
+| lint | 62 s | 12 s |
+| elab | 85 s | 26 s |
+| `make formal-ci` | 1,302 s | 375 s |
+| mutants | 1,056 s | 779 s |
+| `make gls-rtl` | 53 s | 39 s |
+| coverage run | 2,121 s | 1,408 s |
+| Total | 4,680 s (78 minutes) | 2,639 s (44 minutes) |
+
+The formal stage runs the same proofs in both, so most of the difference is
+the load. Two detailed routers of four threads each ran through the whole of
+the latest run, against less load in the run before. The run before the
+changes below took 4,193 s on all eight cores and 300 minutes of processor
+time.
 
 `make formal-ci` now proves the four bounded ordering tasks a few cycles
 short of the depths of `make formal` and leaves the 8-bit chunk-2 expansion
@@ -269,7 +282,7 @@ CI run above:
 |---|---|---|---|
 | Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 2,639 s (44 minutes) on two cores of a loaded machine (missed) | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 2,639 s (44 minutes) and, under heavier load, 4,680 s (78 minutes) on two cores of a shared machine (missed) | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
 | Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +593.8 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
 
@@ -729,8 +742,8 @@ Each line gives the issue and its reason.
   `flow/mutants_waivers.tsv`: it only acts on a slot request with no entry
   loaded, which the update engine never makes.
 - CI misses its aim of about half an hour. Held to two cores of a loaded
-  8-core machine, `.ci/run`
-  took 44 minutes, 23 of them in the coverage run (`make coverage`). Of the
+  8-core machine, `.ci/run` took 44 minutes, 23 of them in the coverage run
+  (`make coverage`), and 78 minutes when two routers shared the machine. Of the
   coverage run's processor time, the unit test builds take about 16 minutes,
   the update engine's build about 8 (its testbench tasks are inlined at every
   call into about 43 MB of C++), its two tests 5, and the top-level tests
