@@ -151,8 +151,7 @@ and OpenROAD.
 
 Runs of `.ci/run` on a fresh clone with an empty HOME, held to two cores of a
 shared 8-core machine (`taskset -c 0,1`, so `nproc` gave 2 and CI ran two
-jobs) at lower priority than the layouts on the same machine, took these
-times. Both passed, with every line, branch and cover point of the RTL
+jobs) while other jobs shared the machine, took these times. Both passed, with every line, branch and cover point of the RTL
 covered.
 
 | Stage | Latest run, 80 tests | Run before, 79 tests |
@@ -166,8 +165,8 @@ covered.
 | Total | 4,680 s (78 minutes) | 2,639 s (44 minutes) |
 
 The formal stage runs the same proofs in both, so most of the difference is
-the load. Two detailed routers of four threads each ran through the whole of
-the latest run, against less load in the run before. The run before the
+the load. In the latest run, CI ran at lower priority than two detailed
+routers of four threads each, which ran through the whole of it. The run before the
 changes below took 4,193 s on all eight cores and 300 minutes of processor
 time.
 
