@@ -497,6 +497,9 @@ issues).
 The write stage places its 76 mirror macros in two rows of 19 columns, each
 column holding the four macros of one 39-bit slice of the mirror word as two
 facing pairs, on a die of 993 by 370 um.
+The rule map is placed at 25% utilization and a density of 0.40, because at
+the common 40% its multiplexers used 42% of the global-route resources and
+detailed routing had 15,857 violations after its first pass.
 
 Every figure in the table below is from a layout of the current RTL, with
 the port delays referenced to the clock tree, measured by `make pnr-<unit>`.
