@@ -10,8 +10,9 @@ inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
-corruption or hang is known, but five units have no layout of the current
-RTL yet, so `make pnr` has not passed on every unit (see the known issues).
+corruption or hang is known, but three units (the reduced match resolver,
+rule map and write stage) have no layout of the current RTL yet, so
+`make pnr` has not passed on every unit (see the known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
@@ -568,17 +569,20 @@ Each line gives the issue and its reason.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
 - `make pnr` does not pass on every unit yet, so this is not release 1.0.
-  The match resolver (reduced), the update engine's rule map (reduced) and
-  write stage (reduced, with its new floorplan of 76 macros) and the
-  expander's buffer and emit submodules have no layout of the current RTL. None of them has failed a
-  layout: their runs have not been made, because at most two layouts run at
-  once on the 24 GB machine used, and the key builder alone took 161 minutes.
-  The earlier runs of the reduced resolver, rule map and write stage were
-  stopped in detailed routing for memory or time and count as no attempt.
-  The write stage's die (993 by 370 um) is over four times the action fetch's,
-  whose router peaked at 11.2 GB, so the write stage will likely need
-  the machine to itself. Every layout of the current RTL so far has passed at
-  its first attempt. `make synth` and `make gls` have not been rerun since the
+  The match resolver, the update engine's rule map and its write stage, all
+  three at the reduced size of `ILA_LAYOUT_TABLE`, have no layout of the
+  current RTL. None of them has failed a layout, and every layout of the
+  current RTL so far has passed at its first attempt. Their runs have been
+  stopped or not made, because at most two layouts run at once on the 24 GB
+  machine used and the longest units take about 160 minutes. The resolver's
+  run was still in detailed routing (about 6,800 violations in the second
+  pass, router at 12 GB) when the work stopped. The rule map's first run, at
+  the common 40% utilization, had 15,857 violations after the first pass of
+  detailed routing and was stopped to keep memory for the resolver, and its
+  rerun on the larger die of its own floorplan file was still in placement.
+  The write stage's die (993 by 370 um) is over four times the action
+  fetch's, whose router peaked at 11.2 GB, so it will likely need the machine
+  to itself. `make synth` and `make gls` have not been rerun since the
   layout-only define `ILA_LAYOUT_NARROW_KEY` was added to `ila_pkg`, whose
   default branch is unchanged.
 - The write stage has been taken only up to global routing on the current
