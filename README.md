@@ -500,7 +500,10 @@ column holding the four macros of one 39-bit slice of the mirror word as two
 facing pairs, on a die of 993 by 370 um.
 The rule map is placed at 25% utilization and a density of 0.40, because at
 the common 40% its multiplexers used 42% of the global-route resources and
-detailed routing had 15,857 violations after its first pass.
+detailed routing had 15,857 violations after its first pass. At 25% the
+global route uses 30%, but halfway through its first pass detailed routing
+still had 3,340 violations against 3,470 at 40%, so the larger die is not yet
+shown to help.
 
 Every figure in the table below is from a layout of the current RTL, with
 the port delays referenced to the clock tree, measured by `make pnr-<unit>`.
@@ -578,8 +581,9 @@ Each line gives the issue and its reason.
   run was still in detailed routing (about 6,800 violations in the second
   pass, router at 12 GB) when the work stopped. The rule map's first run, at
   the common 40% utilization, had 15,857 violations after the first pass of
-  detailed routing and was stopped to keep memory for the resolver, and its
-  rerun on the larger die of its own floorplan file was still in placement.
+  detailed routing and was stopped to keep memory for the resolver. Its rerun
+  on the larger die of its own floorplan file was stopped for the same reason
+  halfway through the first pass of detailed routing.
   The write stage's die (993 by 370 um) is over four times the action
   fetch's, whose router peaked at 11.2 GB, so it will likely need the machine
   to itself. `make synth` and `make gls` have not been rerun since the
