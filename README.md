@@ -10,7 +10,7 @@ inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
-corruption or hang is known, but three units (the reduced match resolver,
+corruption or hang is known, but two units (the update engine's reduced
 rule map and write stage) have no layout of the current RTL yet, so
 `make pnr` has not passed on every unit (see the known issues).
 
@@ -518,7 +518,7 @@ flow itself. Layouts of earlier RTL are not kept.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `ila_key_builder` | whole | 34,604 | 3,775 | +909.0 | +28.9 | +1,350.7 | +27.0 | 0 | 161 min, 4 threads | pass |
 | `ila_search_arbiter` | whole | 3,561 | 462 | +974.6 | +48.1 | +1,208.9 | +40.9 | 0 | 16 min, 2 threads | pass |
-| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | – | – | – | – | – | – | – | – | no layout yet |
+| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 37,551 | 5,313 | +1,056.8 | +14.8 | +1,411.3 | +24.2 | 0 | 120 min, 4 threads | pass |
 | `ila_action_fetch` | whole, 16 RAM macros | 26,269 | 56,053 with the macros | +990.1 | +39.2 | +1,400.9 | +4.2 | 0 | 131 min, 4 threads | pass |
 | `ila_result_queue` | whole | 10,638 | 1,561 | +832.1 | +39.3 | +1,216.4 | +34.8 | 0 | 51 min, 2 threads | pass |
 | `ila_cmd_if` | whole | 7,872 | 1,028 | +781.0 | +35.5 | +1,073.6 | +38.9 | 0 | 29 min, 2 threads | pass |
@@ -572,14 +572,13 @@ Each line gives the issue and its reason.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
 - `make pnr` does not pass on every unit yet, so this is not release 1.0.
-  The match resolver, the update engine's rule map and its write stage, all
-  three at the reduced size of `ILA_LAYOUT_TABLE`, have no layout of the
-  current RTL. None of them has failed a layout, and every layout of the
-  current RTL so far has passed at its first attempt. Their runs have been
-  stopped or not made, because at most two layouts run at once on the 24 GB
-  machine used and the longest units take about 160 minutes. The resolver's
-  run was still in detailed routing (about 6,800 violations in the second
-  pass, router at 12 GB) when the work stopped. The rule map's first run, at
+  The update engine's rule map and write stage, both at the reduced size of
+  `ILA_LAYOUT_TABLE`, have no layout of the current RTL. Neither has failed a
+  layout, and every layout of the current RTL so far has passed at its first
+  attempt. Their runs have been stopped or not made, because at most two
+  layouts run at once on the 24 GB machine used, the longest units take about
+  160 minutes and the reduced resolver's router reached 12 GB. The rule
+  map's first run, at
   the common 40% utilization, had 15,857 violations after the first pass of
   detailed routing and was stopped to keep memory for the resolver. Its rerun
   on the larger die of its own floorplan file was stopped for the same reason
