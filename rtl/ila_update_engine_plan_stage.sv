@@ -96,6 +96,7 @@ module ila_update_engine_plan_stage
   logic table_start;
   logic exact;
   logic full;
+  logic fit_known;
 
   // the counts go back with every refusal but NOT_FOUND
   function automatic cpl_t make_cpl(input logic [3:0] opcode, input logic [PROFILE_W-1:0] profile,
@@ -134,6 +135,10 @@ module ila_update_engine_plan_stage
   assign header_take = hdr_valid_i && hdr_ready_o;
   assign header_region = '{first_bank: header_q.first_bank, last_bank: header_q.last_bank};
 
+  // planner start
+  assign fit_known = region_free_valid_i && next_read_q == '0 && prev_read_q == '0;
+  assign plan_start = (state_q == PS_FULL) && fit_known && !full;
+
   always_comb begin
     state_d = state_q;
     hdr_ready_o = 1'b0;
@@ -154,7 +159,6 @@ module ila_update_engine_plan_stage
     rule_addr_o = header_q.rule;
     link_read_o = 1'b0;
     link_delete_o = 1'b0;
-    plan_start = 1'b0;
     space_update_o = 1'b0;
 
     unique case (state_q)
@@ -213,13 +217,12 @@ module ila_update_engine_plan_stage
 
       // the header of an insert that fits is taken here, and its entries follow
       PS_FULL: begin
-        if (region_free_valid_i && next_read_q == '0 && prev_read_q == '0) begin
+        if (fit_known) begin
           if (full) begin
             state_d = PS_REFUSE;
           end else begin
             hdr_ready_o = 1'b1;
             hdr_accept_o = 1'b1;
-            plan_start = 1'b1;
             state_d = PS_PLAN;
           end
         end

@@ -129,6 +129,7 @@ module ila_update_engine_write_stage
 
   // insert start at the queue head
   assign start = (state_q == WS_IDLE) && plan_valid_i && head_insert_i;
+  assign move_start = start && (plan_i.up || plan_i.down);
   assign entry_take = entry_valid_i && entry_ready_o;
   assign load_take = load_valid_o && load_ready_i;
   assign slot_take = slot_valid_o && slot_ready_i;
@@ -140,7 +141,6 @@ module ila_update_engine_write_stage
 
   always_comb begin
     state_d = state_q;
-    move_start = 1'b0;
     rule_req_o = 1'b0;
     rule_we_o = 1'b0;
     rule_addr_o = plan_q.rule;
@@ -162,8 +162,7 @@ module ila_update_engine_write_stage
     unique case (state_q)
       WS_IDLE: begin
         if (start) begin
-          move_start = plan_i.up || plan_i.down;
-          state_d = (plan_i.up || plan_i.down) ? WS_MOVE : WS_LINK;
+          state_d = move_start ? WS_MOVE : WS_LINK;
         end
       end
 
