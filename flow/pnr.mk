@@ -10,12 +10,12 @@ PNR_UNITS ?= ila_key_builder ila_search_arbiter ila_match_resolver ila_action_fe
 	ila_update_engine_plan_stage ila_update_engine_order ila_update_engine_space ila_update_engine_links \
 	ila_commit_convert ila_write_slots
 
-# units past about 40,000 cells, laid out with the quarter-depth banks of ILA_LAYOUT_TABLE
-PNR_REDUCED_UNITS := ila_match_resolver ila_update_engine_map ila_update_engine_write_stage
+# quarter-depth banks of ILA_LAYOUT_TABLE, for units past about 40,000 cells
+PNR_REDUCED_UNITS := ila_match_resolver ila_update_engine_map
 
-# The write slots stage whole entries, so quarter-depth banks would only shorten their row field.
-# They are laid out with the four-word key of ILA_LAYOUT_NARROW_KEY instead.
-PNR_NARROW_KEY_UNITS := ila_write_slots
+# four-word key of ILA_LAYOUT_NARROW_KEY, for units that store whole entries, which
+# quarter-depth banks would hardly shrink
+PNR_NARROW_KEY_UNITS := ila_write_slots ila_update_engine_write_stage
 
 pnr_defines = $(strip $(if $(filter $(1),$(PNR_REDUCED_UNITS)),-D ILA_LAYOUT_TABLE) \
 	$(if $(filter $(1),$(PNR_NARROW_KEY_UNITS)),-D ILA_LAYOUT_NARROW_KEY))

@@ -16,7 +16,7 @@ package ila_pkg;
   localparam int unsigned ACTION_W = 64;
   localparam int unsigned WRITE_SPACING = 16;
 `elsif ILA_LAYOUT_NARROW_KEY
-  // full-depth banks and a four-word key for the layout of the write slots
+  // full-depth banks and a four-word key for the layouts of the write slots and write stage
   localparam int unsigned NUM_BANKS = 8;
   localparam int unsigned BANK_ENTRIES = 1024;
   localparam int unsigned KEY_WORDS = 4;

@@ -1,19 +1,26 @@
-# The mirror's 76 macros stand in two rows of 19 columns, each column holding the four macros
-# of one 39-bit slice of the mirror word as two facing pairs (parts 0 and 1 above, parts 2 and 3
-# below). The macro placer did not finish the earlier 19 macros in 13 minutes, so a script places
-# them. The die is the macro field and a strip along the top for the pins and the rest of the
-# logic, and no larger, because the detailed router's memory grows with the die.
+# With the narrow key the mirror word has 205 bits, but the sixth 39-bit slice would hold only
+# rule bits, which nothing but an assertion reads, so synthesis removes its macros. The other
+# 20 stand in two rows of five columns, each column holding the four macros of one slice as two
+# facing pairs (parts 0 and 1 above, parts 2 and 3 below). A script places them, because the
+# macro placer did not finish the earlier 19 macros in 13 minutes. The die is the macro field
+# and a strip along the top for the pins and the rest of the logic, and no larger, because the
+# detailed router's memory grows with the die. The core ends 5.6 um past the last column, so
+# the M5 stripe pair there crosses the rows of that gap well inside their ends.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 993 370
-export CORE_AREA = 1.08 1.08 991.92 368.92
+export DIE_AREA = 0 0 269 370
+export CORE_AREA = 1.08 1.08 267.92 368.92
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_stage_macros.tcl
 export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_stage_pins.tcl
 
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-342 -exclude right:0-342
 
-# CTS clusters the sinks itself here, because the small clusters of the other RAM units left a
-# hold violation at CTS on this die that repair could not close.
+# Most flops sit in the channels between the macros, as in the action fetch and the neighbour
+# links, where clusters of 10 sinks within 20 um cut the skew. On the earlier die, 993 um wide,
+# the same clusters left a leaf cluster of the top strip on a wire of about 330 um and a hold
+# violation that repair could not close. This die has not been through CTS with either setting.
+export CTS_CLUSTER_SIZE = 10
+export CTS_CLUSTER_DIAMETER = 20
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time, and routing moves
 # the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack. The

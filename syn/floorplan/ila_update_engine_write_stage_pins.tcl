@@ -1,5 +1,5 @@
 # Every place on the top edge gives clk_i the same bounding box, so the pin placer can leave it
-# at a corner, about 500 um of trunk from the root of the tree in the middle of the die. It is
+# at a corner, about 130 um further from the root of the tree in the middle of the die. It is
 # held to the middle of the top edge instead.
 set die [[ord::get_db_block] getDieArea]
 set middle [expr {([ord::dbu_to_microns [$die xMin]] + [ord::dbu_to_microns [$die xMax]]) / 2}]
