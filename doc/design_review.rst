@@ -1,8 +1,8 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no
-part in it and worked only from the requirements and the plan. Each finding
+The microarchitecture was reviewed before design work, from the requirements
+and the plan alone and apart from its design. Each finding
 below was shown with a concrete failing case, and the plan was fixed before
 the RTL was written. A second reading of the plan later added D1 to D3. The
 command overlap of the update engine, which plans a command while the previous
@@ -209,8 +209,9 @@ covers the case.
        zeros, ones, random or held vectors), ``make
        test-top_region_isolation`` (``+tcam_idle=hold``), ``make
        test-top_region_isolation_random`` (``+tcam_idle=random``), ``make
-       formal-ordering-region`` (``HitInRegion_A`` on two regions, in ``make
-       formal-ci``), ``make formal-ordering-atomic`` (``HitInRegion_A`` and
+       formal-ordering-region`` (``HitInRegion_A`` on two regions, and to
+       depth 27 as ``formal-ordering-region_ci`` in ``make formal-ci``),
+       ``make formal-ordering-atomic`` (``HitInRegion_A`` and
        ``DisabledMiss_A``, in ``make formal``), both with unsearched banks
        giving any value in every cycle
    * - I1
@@ -254,6 +255,7 @@ covers the case.
        their last hit vector, random hit vectors), ``make
        test-top_region_isolation``, ``make
        test-top_region_isolation_random``, ``make formal-ordering-region``
-       (two regions of one bank, in ``make formal-ci``). ``make
+       (two regions of one bank, and to depth 27 as
+       ``formal-ordering-region_ci`` in ``make formal-ci``). ``make
        test-top_slot_regions`` checks the order in adjacent regions, but its
        unsearched banks return zeros, so it cannot show this case.

@@ -813,7 +813,10 @@ and after a move is found throughout the move. The entry index is the lowest
 committed matching position when the lookup passes the match resolver, given
 as its physical index. While an insert's move chain runs, a moved block's copy
 can be that entry, so the index can differ from the one that the rule set
-before or after the insert gives.
+before or after the insert gives. The commit changes of one insert enter the
+pipeline in the order of its block moves (`Insert placement`_), followed by
+the rule's own commit change. A lookup sees a prefix of them, and a later
+lookup never sees fewer of them than an earlier one.
 Each command's commit change enters the pipeline before its completion is
 offered, so:
 

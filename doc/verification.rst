@@ -373,7 +373,8 @@ interface specification fixes at the ports:
   while a command is in progress and at least 16 cycles after the previous
   such cycle,
 * each result offered exactly in its due cycle, and compared in full with the
-  results that the model allows in its window of versions,
+  results that the model allows in its window of versions, in commit order
+  with the results before it,
 * no header taken while four commands are in progress, and every completion
   compared in full in command order,
 * write and read requests taken exactly when the register rules allow, read
@@ -426,12 +427,31 @@ offered to the one after the newest header transferred, the oldest one half of
 the time. Ready signals and gaps are random as in the directed tests.
 
 Every result is checked against the model within the versions that "Ordering
-and atomicity" of the interface specification allows. The window of a lookup
-accepted in cycle *t* runs from *lo*, the number of completions first offered
-up to and including *t*, to *hi*, the number of headers transferred before *t*,
-and command *v* lies in the window when *lo* < *v* ≤ *hi*. A key's winner
-before or after a command is the lowest-numbered rule that the model finds for
-it at that version. The test fails when a count is below its threshold.
+and atomicity" of the interface specification allows, and in commit order. The
+model gives the result of each key as a step function over the states of the
+table. Version *v* is the state after command *v*. Inside an insert's move
+chain, the commit change of every moved block, in the order of the moves, makes
+a state of its own, in which that block's rule reports its entry at the new
+place, and the rule's own commit change then gives version *v*. The window of
+a lookup accepted in cycle *t* runs from version *lo*, the number of
+completions first offered up to and including *t*, to version *hi*, the number
+of headers transferred before *t*, and command *v* lies in the window when
+*lo* < *v* ≤ *hi*.
+
+A result is placed at the lowest state of its window that gives it and is not
+below the state of the result before it, and the test fails when there is no
+such state. The states that a correct design passes through never descend, so
+this choice never lies above the true state of a result and cannot reject a
+correct design. A design that commits two blocks of one chain in the wrong
+order fails once a result shows the second block moved and a later one shows
+the first block still in its old place. At the start of every case the
+testbench runs this check on seven made-up sequences, among them such a
+swapped pair, a move undone and the rule's commit change before a move, and
+stops if it accepts one.
+
+A key's winner before or after a command is the lowest-numbered rule that the
+model finds for it at that version. The test fails when a count is below its
+threshold.
 
 Once the block has drained, ``LOOKUPS`` and ``HITS`` are read and must equal
 the testbench's count of accepted lookups and of transferred results with hit
@@ -469,6 +489,13 @@ same reads.
        only a state inside one command's move chain
      - 1
      - 49
+   * - Held inside a chain
+     - Results that the result before them holds to a state inside a move
+       chain, where an earlier state of that chain in their window gives
+       another result
+     - 1
+     - Not yet measured in ``make coverage``, 427 in the plain
+       ``make test-top_stress``
    * - Misses
      - Results with hit low
      - 5% of results
@@ -486,9 +513,10 @@ same test and gave 11,205, 12,919, 3,045 and 278 results in the four change
 counts. Because commands now finish about three times sooner, fewer lookups
 fall inside each command's window, so every change count dropped, and all
 stay above their thresholds. A result counts once for each kind of change in
-its window. Two results that both fall inside one command's move chain are
-accepted in either order, because the model does not order the commit changes
-of one chain.
+its window. Results inside one command's move chain are held to the order of
+its commit changes like any others. The count held inside a chain gives the
+results for which that order excluded another result of their key, which is
+how often a swapped or early commit change of a chain could have been caught.
 
 Profile write waits at the top
 ------------------------------
@@ -1379,7 +1407,7 @@ Planted faults of the top-level tests
 
 ``make faults-top`` shows that the top-level tests catch faults of the units
 behind the ports. Every row of ``dv/top/faults.tsv`` is a deliberate test bug,
-a one-line fault written by hand and applied to a copy of the RTL under the
+a fault written by hand on one line and applied to a copy of the RTL under the
 build folder, never to the product. The target first runs every test that the
 table names on the unchanged RTL, then applies each row to its own copy and
 runs the row's test there. A row is killed when its test fails, whether by a
@@ -1545,6 +1573,40 @@ fault breaks.
      - ``intake_beats``
      - Killed by the port check, a beat after the header of the fourth
        command held back
+
+Row ``f210`` reorders the commit changes of one move chain. The order of a
+chain is spread over the state transitions and register loads of
+``ila_update_engine_move``, so no single edit of a statement expresses it, and
+the row puts three statements on the line that closes the mover's clocked
+case. When an insert moves blocks on both sides of the gap, the faulty copy
+moves the blocks below the gap before those above, and every commit change
+still carries the set and clear ranges it should. The two sides share no
+entry, so the final table and every completion stay right and only the order
+that lookups see is wrong.
+
+.. list-table:: Row ``f210`` of ``make faults-top``
+   :header-rows: 1
+   :widths: 8 30 16 46
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - ``f210``
+     - An insert that moves blocks on both sides of the gap moves the blocks
+       below it first (``ila_update_engine_move``)
+     - ``hazard_gap_sides``
+     - Killed by the result check in cycle 33,863, the old entry of a block
+       above the gap after an earlier result had shown a block below it
+       moved
+
+Before the result check held results to the order of the commit changes
+inside a chain, ``f210`` survived ``hazard_gap_sides`` and also passed
+``hazard_full_pair``, ``exact_fill``, ``slot_backpressure``, ``full_churn``,
+``profile_soak`` and ``stress``. With the order check, ``hazard_full_pair``,
+``exact_fill`` and ``slot_backpressure`` fail as well, each in a run by hand,
+and ``stress`` still passes. The fault acts only on an insert that moves blocks
+on both sides, and ``hazard_gap_sides`` has exactly one.
 
 One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
 18 rows and waived ``f110``, in 1,205 s and 1,748 s of processor time on a

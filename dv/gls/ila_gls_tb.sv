@@ -125,7 +125,7 @@ module ila_gls_tb;
   integer         accept_cycle    [MaxLookups];
   integer         version_low     [MaxLookups];
   integer         version_high    [MaxLookups];
-  integer         step_version    [  MaxSteps];
+  reg     [ 63:0] step_position   [  MaxSteps];
   reg     [127:0] step_result     [  MaxSteps];
   integer         steps_stored = 0;
   integer         lookups_queued = 0;
@@ -152,7 +152,7 @@ module ila_gls_tb;
   reg             cpl_counted = 1'b0;
   reg             in_packet = 1'b0;
   integer         cmds_in_progress = 0;
-  integer         last_rank = 0;
+  reg     [ 63:0] last_position = 64'd0;
 
   // port state
   reg             checking = 1'b0;
@@ -191,88 +191,112 @@ module ila_gls_tb;
     lookup_tready, cmd_tready, awready, wready, arready, result_tvalid, cpl_tvalid, bvalid, rvalid
   };
 
-  // step function of one lookup
-  function automatic integer first_above(input integer lookup, input integer version);
+  // step function of one lookup. A position {v, 0} is version v, and {v, j} the state after the first
+  // j commit changes of command v + 1 while more are to come.
+  function automatic integer first_above(input integer lookup, input [63:0] position);
     integer index;
     begin
       index = 0;
-      while (index < step_count[lookup] && step_version[step_first[lookup]+index] <= version)
+      while (index < step_count[lookup] && step_position[step_first[lookup]+index] <= position)
         index = index + 1;
       first_above = index;
     end
   endfunction
 
-  function automatic [127:0] result_at(input integer lookup, input integer version);
+  function automatic [127:0] result_at(input integer lookup, input [63:0] position);
     integer index;
     begin
-      index = first_above(lookup, version);
+      index = first_above(lookup, position);
       result_at = step_result[step_first[lookup]+(index == 0 ? 0 : index - 1)];
     end
   endfunction
 
-  function automatic middle_step(input integer lookup, input integer index);
-    begin
-      middle_step = index + 1 < step_count[lookup] &&
-          step_version[step_first[lookup]+index+1] == step_version[step_first[lookup]+index];
-    end
+  function automatic [63:0] version_position(input integer version);
+    version_position = {version[31:0], 32'd0};
   endfunction
 
-  // Rank 2v is the result of version v. Rank 2v-1 holds the results seen while the moves of
-  // command v are partly committed, or the result of v-1 if it has none.
-  function automatic rank_allows(input integer lookup, input integer rank, input [127:0] seen);
-    integer version;
-    integer index;
-    reg     any;
+  // Take the lowest position of the lookup's window that gives the result, never below the last one.
+  // The positions of a correct design never descend, so this choice cannot reject it.
+  task automatic check_result(input integer lookup, input [127:0] seen);
+    reg     [63:0] start;
+    reg     [63:0] limit;
+    reg     [63:0] chosen;
+    reg            found;
+    integer        index;
     begin
-      rank_allows = 1'b0;
-      if (rank % 2 == 0) begin
-        rank_allows = result_at(lookup, rank / 2) === seen;
-      end else begin
-        version = (rank + 1) / 2;
-        any = 1'b0;
-        index = first_above(lookup, version - 1);
-        while (index < step_count[lookup] && step_version[step_first[lookup]+index] == version &&
-               middle_step(lookup, index)) begin
-          any = 1'b1;
-          if (step_result[step_first[lookup]+index] === seen) rank_allows = 1'b1;
+      found = 1'b0;
+      chosen = 64'd0;
+      start = version_position(version_low[lookup]) > last_position ? version_position(version_low[lookup]) :
+          last_position;
+      limit = version_position(version_high[lookup]);
+      if (start <= limit) begin
+        index = first_above(lookup, start);
+        if (result_at(lookup, start) === seen) begin
+          found  = 1'b1;
+          chosen = start;
+        end
+        while (!found && index < step_count[lookup] && step_position[step_first[lookup]+index] <= limit) begin
+          if (step_result[step_first[lookup]+index] === seen) begin
+            found  = 1'b1;
+            chosen = step_position[step_first[lookup]+index];
+          end
           index = index + 1;
         end
-        if (!any) rank_allows = result_at(lookup, version - 1) === seen;
       end
-    end
-  endfunction
-
-  // take the lowest rank of the lookup's versions that gives the result, never below the last one
-  task automatic check_result(input integer lookup, input [127:0] seen);
-    integer rank;
-    integer chosen;
-    integer index;
-    begin
-      chosen = -1;
-      rank   = 2 * version_low[lookup] > last_rank ? 2 * version_low[lookup] : last_rank;
-      while (rank <= 2 * version_high[lookup] && chosen < 0) begin
-        if (rank_allows(lookup, rank, seen)) chosen = rank;
-        rank = rank + 1;
-      end
-      if (chosen < 0) begin
+      if (!found) begin
         fail("result differs from every result the model allows");
         $display("  lookup on case line %0d, tag %08h, accepted in cycle %0d at versions %0d to %0d,",
                  lookup_line_q[lookup], lookup_tag_q[lookup], accept_cycle[lookup],
                  version_low[lookup], version_high[lookup]);
-        $display("  rank not below %0d, observed %032h, allowed steps:", last_rank, seen);
+        $display("  not below version %0d change %0d, observed %032h, allowed steps:", last_position[63:32],
+                 last_position[31:0], seen);
         for (index = 0; index < step_count[lookup]; index = index + 1)
-          $display("    version %0d %032h", step_version[step_first[lookup]+index],
-                   step_result[step_first[lookup]+index]);
+          $display("    version %0d change %0d %032h", step_position[step_first[lookup]+index][63:32],
+                   step_position[step_first[lookup]+index][31:0], step_result[step_first[lookup]+index]);
       end else begin
-        last_rank = chosen;
+        last_position = chosen;
         if (version_low[lookup] != version_high[lookup]) results_open = results_open + 1;
-        if (result_at(lookup, version_low[lookup]) !== result_at(lookup, version_high[lookup]))
+        if (result_at(lookup, version_position(version_low[lookup])) !==
+            result_at(lookup, version_position(version_high[lookup])))
           results_either = results_either + 1;
-        if (result_at(lookup, version_low[lookup]) !== seen) results_changed = results_changed + 1;
-        if (chosen % 2 != 0 && result_at(lookup, (chosen + 1) / 2) !== seen &&
-            result_at(lookup, (chosen - 1) / 2) !== seen)
+        if (result_at(lookup, version_position(version_low[lookup])) !== seen)
+          results_changed = results_changed + 1;
+        if (chosen[31:0] != 0 && result_at(lookup, {chosen[63:32], 32'd0}) !== seen &&
+            result_at(lookup, {chosen[63:32] + 32'd1, 32'd0}) !== seen)
           results_between = results_between + 1;
       end
+    end
+  endtask
+
+  // a case-file position token, v or v.j, where v.j is the state after change j of command v
+  task automatic parse_position(input [8*24:1] text, output [63:0] position, output ok);
+    integer index;
+    reg [7:0] letter;
+    reg [31:0] version;
+    reg [31:0] change;
+    reg dotted;
+    reg digits;
+    begin
+      version = 0;
+      change  = 0;
+      dotted  = 1'b0;
+      digits  = 1'b0;
+      ok      = 1'b1;
+      for (index = 24; index >= 1; index = index - 1) begin
+        letter = text[8*index-:8];
+        if (letter == "." && digits && !dotted) begin
+          dotted = 1'b1;
+          digits = 1'b0;
+        end else if (letter >= "0" && letter <= "9") begin
+          digits = 1'b1;
+          if (dotted) change = change * 10 + (letter - "0");
+          else version = version * 10 + (letter - "0");
+        end else if (letter != 8'd0) begin
+          ok = 1'b0;
+        end
+      end
+      if (!digits || (dotted && (version == 0 || change == 0))) ok = 1'b0;
+      position = dotted ? {version - 32'd1, change} : {version, 32'd0};
     end
   endtask
 
@@ -612,7 +636,7 @@ module ila_gls_tb;
       versions          = versions + 1;
       hdr_count         = versions;
       cpl_offered       = versions;
-      last_rank         = 2 * versions;
+      last_position     = version_position(versions);
       cmds_in_progress  = 0;
       in_packet         = 1'b0;
       cpl_counted       = 1'b0;
@@ -645,7 +669,9 @@ module ila_gls_tb;
   reg [31:0] tag;
   integer count;
   integer steps;
-  integer version;
+  reg [8*24:1] place;
+  reg [63:0] position;
+  reg place_ok;
   integer step;
   integer beat;
   integer pending_stall;
@@ -744,10 +770,13 @@ module ila_gls_tb;
         step_first[lookups_queued] = steps_stored;
         step_count[lookups_queued] = steps;
         for (step = 0; step < steps; step = step + 1) begin
-          status = $fscanf(file, "%d %h", version, expected);
+          status = $fscanf(file, "%s %h", place, expected);
           if (status != 2) fail("expected result not parsed");
-          if (step == 0 && version != 0) fail("step function does not start at version 0");
-          step_version[steps_stored] = version;
+          parse_position(place, position, place_ok);
+          if (!place_ok) fail("step position not parsed");
+          if (step == 0 && position != 64'd0) fail("step function does not start at version 0");
+          if (step > 0 && position <= step_position[steps_stored-1]) fail("step positions not ascending");
+          step_position[steps_stored] = position;
           step_result[steps_stored] = expected;
           steps_stored = steps_stored + 1;
         end

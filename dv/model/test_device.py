@@ -1,3 +1,4 @@
+import copy
 import random
 import unittest
 
@@ -175,16 +176,95 @@ class Placement(unittest.TestCase):
         self.assertEqual(dev.split_result(shadowed.steps[-1][1])[1], 104 + 1)
         # rule 15 matches the key of rule 20 and makes rule 20 move up by 4
         outcome = device.command(dev.insert_beats(0, 15, [(1, 6), (0, 0), (0, 0)], 0xF, 2 << 16, 0xFFFF << 16))
+        self.assertEqual(outcome.commit_change, {20: 1})
         for tracker in (shadowed, other):
-            middle = tracker.update(device, outcome)
-            tracker.record(1, tracker.result(device), middle)
+            chain = tracker.update(device, outcome)
+            tracker.record(1, tracker.result(device), chain)
         action = device.rules[20].action
         self.assertEqual(shadowed.steps, [
-            (0, dev.result_beat(1, 105, 0, action)),
-            (1, dev.result_beat(1, 105, 0, action)),
-            (1, dev.result_beat(1, 108 + (1 - 4) % 30, 0, action)),
-            (1, dev.result_beat(1, 105, 0, 0xF))])
-        self.assertEqual([v for v, _ in other.steps], [0, 1, 1])
+            ((0, 0), dev.result_beat(1, 105, 0, action)),
+            ((0, 1), dev.result_beat(1, 108 + (1 - 4) % 30, 0, action)),
+            ((1, 0), dev.result_beat(1, 105, 0, 0xF))])
+        self.assertEqual(shadowed.render(), "3 0 %032x 1.1 %032x 1 %032x" % tuple(r for _, r in shadowed.steps))
+        # rule 10 wins for the other key and stays, so the insert leaves its result alone
+        self.assertEqual([p for p, _ in other.steps], [(0, 0)])
+
+
+def chain_states(before, outcome, after, profile, fields):
+    """Lookups after each commit change of an insert, the moved blocks placed one at a time."""
+    twin = clone(before)
+    states = []
+    for number in outcome.moved:
+        twin.rules[number] = copy.copy(after.rules[number])
+        states.append(twin.lookup(profile, 0, fields, count=False))
+    states.append(after.lookup(profile, 0, fields, count=False))
+    return states
+
+
+def order_holds(sequence):
+    """Whether results of (tracker, window, result) can take non-descending positions, the lowest each."""
+    last = (0, 0)
+    for tracker, (low, high), seen in sequence:
+        start = max(last, (low, 0))
+        places = [start] + [p for p, _ in tracker.steps if start < p <= (high, 0)]
+        fitting = [p for p in places if [r for q, r in tracker.steps if q <= p][-1] == seen]
+        if not fitting:
+            return False
+        last = fitting[0]
+    return True
+
+
+class ChainOrder(unittest.TestCase):
+    def chain(self):
+        device = prefix_device()
+        # blocks of one entry each, packed from the first position, so an insert between the first two
+        # finds no gap and no room below it
+        lows = {200: 8, 204: 20, 208: 32}
+        for number, low in lows.items():
+            insert(device, number, low, low + 3, number)
+        for base, number in enumerate(lows):
+            self.assertEqual(device.rules[number].count, 1)
+            device.rules[number].base = base
+        fields = {n: field_vector({0: low, 1: n}) for n, low in lows.items()}
+        keys = {n: Tracker(device, 0, f) for n, f in fields.items()}
+        for tracker in keys.values():
+            tracker.record(0, tracker.result(device))
+        before = clone(device)
+        # the blocks above rule 202 move up, the farthest first
+        outcome = insert(device, 202, 48, 51, 202)
+        return device, before, outcome, keys, fields
+
+    def test_each_block_commit_is_a_position(self):
+        device, before, outcome, keys, fields = self.chain()
+        self.assertEqual(list(outcome.moved), [208, 204])
+        self.assertEqual(outcome.commit_change, {208: 1, 204: 2})
+        for number, tracker in keys.items():
+            tracker.record(1, tracker.result(device), tracker.update(device, outcome))
+            states = chain_states(before, outcome, device, 0, fields[number])
+            # the step function gives the lookup after every commit change of the chain
+            for change, state in enumerate(states[:-1], 1):
+                self.assertEqual([r for p, r in tracker.steps if p <= (0, change)][-1], state, (number, change))
+            self.assertEqual(tracker.steps[-1][1], states[-1])
+        self.assertEqual([p for p, _ in keys[208].steps], [(0, 0), (0, 1)])
+        self.assertEqual([p for p, _ in keys[204].steps], [(0, 0), (0, 2)])
+        self.assertEqual([p for p, _ in keys[200].steps], [(0, 0)])
+
+    def test_swapped_commit_changes_are_refused(self):
+        device, before, outcome, keys, _ = self.chain()
+        for tracker in keys.values():
+            tracker.record(1, tracker.result(device), tracker.update(device, outcome))
+        far, near = keys[208], keys[204]
+        old_far, new_far = far.steps[0][1], far.steps[-1][1]
+        old_near, new_near = near.steps[0][1], near.steps[-1][1]
+        window = (0, 1)
+        self.assertTrue(order_holds([(near, window, old_near), (far, window, new_far), (near, window, new_near),
+                                     (far, window, new_far)]))
+        # the nearer block's move seen before the farther one's, and a move seen and then undone
+        self.assertFalse(order_holds([(near, window, new_near), (far, window, old_far)]))
+        self.assertFalse(order_holds([(far, window, new_far), (far, window, old_far)]))
+        # each result alone fits the window, as under a check that leaves the chain unordered
+        for tracker, seen in ((near, new_near), (far, old_far)):
+            self.assertTrue(order_holds([(tracker, window, seen)]))
 
 
 def ceil(value, divisor):
@@ -301,6 +381,12 @@ class InterleavedOrder(unittest.TestCase):
 STEP_START = {"exp": 1, "key": 4, "fkey": 6}
 
 
+def position(text):
+    """Position of a case-file token, v or v.j, as in the tracker."""
+    version, _, change = text.partition(".")
+    return (int(version), 0) if not change else (int(version) - 1, int(change))
+
+
 class RandomTable(unittest.TestCase):
     def test_lookup_matches_brute_force_and_trackers(self):
         rng = random.Random(0x7AB1E)
@@ -313,6 +399,7 @@ class RandomTable(unittest.TestCase):
         for tracker in trackers:
             tracker.record(0, tracker.result(device))
         for step in range(500):
+            before = clone(device)
             if device.occupied < 1800 and (rng.random() < 0.7 or not device.order[0]):
                 number = rng.randrange(2048)
                 ranges = [cases.random_range(rng), cases.random_range(rng), (0, 0)]
@@ -326,9 +413,12 @@ class RandomTable(unittest.TestCase):
                 self.assertLess(end, next_base)
             self.assertEqual([n for _, _, n in occupied], device.order[0])
             for tracker, fields in zip(trackers, keys):
-                middle = tracker.update(device, outcome)
-                tracker.record(step + 1, tracker.result(device), middle)
-                self.assertEqual(bool(middle), bool(outcome.moved))
+                chain = tracker.update(device, outcome)
+                tracker.record(step + 1, tracker.result(device), chain)
+                if outcome.moved:
+                    states = chain_states(before, outcome, device, 0, fields)
+                    for change, state in enumerate(states[:-1], 1):
+                        self.assertEqual([r for p, r in tracker.steps if p <= (step, change)][-1], state)
                 expected = brute_lookup(device, 0, fields) if step % 25 == 0 else None
                 result = tracker.result(device)
                 full = device.lookup(0, 0, fields, count=False)
@@ -562,13 +652,13 @@ class Generators(unittest.TestCase):
                 if fields and fields[0] in STEP_START:
                     first = STEP_START[fields[0]]
                     count = int(fields[first])
-                    versions = [int(fields[first + 1 + 2 * i]) for i in range(count)]
+                    versions = [position(fields[first + 1 + 2 * i]) for i in range(count)]
                     events = fields[first + 1 + 2 * count:]
                     if fields[0] != "fkey":
                         self.assertEqual(events, [])
                     self.assertTrue(all(e[0] in "imd" and e[1:].isdigit() for e in events), line[-60:])
-                    self.assertEqual(versions[0], 0)
-                    self.assertEqual(versions, sorted(versions), (name, line[:60]))
+                    self.assertEqual(versions[0], (0, 0))
+                    self.assertEqual(versions, sorted(set(versions)), (name, line[:60]))
 
     def test_stress_keys_follow_their_commands(self):
         text = cases.CASES["stress"]().writer.text()
@@ -586,17 +676,17 @@ class Generators(unittest.TestCase):
         # every kind of change reaches the rule that some key finds
         self.assertTrue(all(count > 100 for count in kinds.values()), kinds)
 
-    def test_compact_tracker_skips_idle_moves(self):
+    def test_tracker_skips_idle_moves(self):
         device = prefix_device()
         insert(device, 10, 1, 6, 1)
         insert(device, 20, 1, 65534, 2)
         device.rules[10].base = 100
         device.rules[20].base = 104
-        tracker = Tracker(device, 0, field_vector({0: 3, 1: 1}), compact=True)
+        tracker = Tracker(device, 0, field_vector({0: 3, 1: 1}))
         tracker.record(0, tracker.result(device))
         outcome = device.command(dev.insert_beats(0, 15, [(1, 6), (0, 0), (0, 0)], 0xF, 2 << 16, 0xFFFF << 16))
         tracker.record(1, tracker.result(device), tracker.update(device, outcome))
-        self.assertEqual([v for v, _ in tracker.steps], [0])
+        self.assertEqual([v for v, _ in tracker.steps], [(0, 0)])
 
 
 if __name__ == "__main__":

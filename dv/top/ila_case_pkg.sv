@@ -19,50 +19,86 @@ package ila_case_pkg;
     REC_END
   } rec_kind_e;
 
-  // result beat as a step function of the version. A pair whose version repeats in the next pair is
-  // a result seen in the middle of that command, between versions v-1 and v, at rank 2v-1, and the
-  // result of version v itself has rank 2v. Versions never descend, so a search halves.
+  // A position {v, 0} is version v, the state after command v, and {v, j} is the state after the
+  // first j commit changes of command v + 1 while more are to come. The case file writes the latter as
+  // v+1.j, and positions order every commit change of a run.
+  typedef logic [63:0] position_t;
+
+  function automatic position_t version_position(int unsigned v);
+    return {32'(v), 32'd0};
+  endfunction
+
+  function automatic bit inside_chain(position_t p);
+    return p[31:0] != 0;
+  endfunction
+
+  function automatic string position_image(position_t p);
+    if (!inside_chain(p)) return $sformatf("%0d", p[63:32]);
+    return $sformatf("%0d.%0d", p[63:32] + 1, p[31:0]);
+  endfunction
+
+  // result beat as a step function of the position
   class step_fn;
-    int unsigned  version[$];
+    position_t    position[$];
     logic [127:0] result[$];
 
-    function bit middle(int i);
-      return i + 1 < version.size() && version[i + 1] == version[i];
-    endfunction
-
-    // index of the first pair whose version is above v
-    function int above(int unsigned v);
+    // index of the first step above p. Positions ascend, so a search halves.
+    function int above(position_t p);
       int low = 0;
-      int high = version.size();
+      int high = position.size();
       while (low < high) begin
         int half = (low + high) / 2;
-        if (version[half] <= v) low = half + 1;
+        if (position[half] <= p) low = half + 1;
         else high = half;
       end
       return low;
     endfunction
 
-    // the last pair of a version is never a middle one
-    function logic [127:0] at(int unsigned v);
-      int i = above(v);
+    function logic [127:0] at(position_t p);
+      int i = above(p);
       return i == 0 ? result[0] : result[i - 1];
     endfunction
 
-    // results allowed at one rank. A key with no middle pair at v keeps its result of version v-1
-    // until the command's last commit change, which a compact step function leaves unwritten.
-    function void at_rank(int rank, ref logic [127:0] allowed[$]);
-      allowed.delete();
-      if (rank % 2 == 0) allowed.push_back(at(rank / 2));
-      else begin
-        int unsigned v = (rank + 1) / 2;
-        for (int i = above(v - 1); i < version.size() && version[i] == v && middle(i); i++) allowed.push_back(result[i]);
-        if (allowed.size() == 0) allowed.push_back(at(v - 1));
+    // a streamed lookup carries a tag of its own
+    function bit gives(int i, logic [127:0] seen, bit streamed, logic [31:0] tag);
+      logic [127:0] e = result[i];
+      if (streamed) e[95:64] = tag;
+      return e === seen;
+    endfunction
+
+    function bit gives_at(position_t p, logic [127:0] seen, bit streamed, logic [31:0] tag);
+      int i = above(p);
+      return gives(i == 0 ? 0 : i - 1, seen, streamed, tag);
+    endfunction
+
+    // lowest position from start to limit at which the result is seen
+    function bit find(position_t start, position_t limit, logic [127:0] seen, bit streamed, logic [31:0] tag,
+                      output position_t found);
+      int i = above(start);
+      found = start;
+      if (start > limit) return 0;
+      if (gives_at(start, seen, streamed, tag)) return 1;
+      for (; i < position.size() && position[i] <= limit; i++) begin
+        if (gives(i, seen, streamed, tag)) begin
+          found = position[i];
+          return 1;
+        end
       end
+      return 0;
+    endfunction
+
+    // whether some position from start to below limit gives a result other than seen
+    function bit differs(position_t start, position_t limit, logic [127:0] seen, bit streamed, logic [31:0] tag);
+      int i = above(start);
+      if (start >= limit) return 0;
+      if (!gives_at(start, seen, streamed, tag)) return 1;
+      for (; i < position.size() && position[i] < limit; i++) if (!gives(i, seen, streamed, tag)) return 1;
+      return 0;
     endfunction
 
     function string image();
       string s = "";
-      foreach (version[i]) s = {s, $sformatf(" v%0d%s:%032h", version[i], middle(i) ? "-" : "", result[i])};
+      foreach (position[i]) s = {s, $sformatf(" v%s:%032h", position_image(position[i]), result[i])};
       return s;
     endfunction
   endclass
@@ -195,17 +231,41 @@ package ila_case_pkg;
       return v;
     endfunction
 
+    // a position token, v or v.j
+    local function position_t place(const ref string tokens[$], input int index);
+      bit ok;
+      bit ok_change;
+      int version;
+      int change;
+      int dot = -1;
+      string s;
+      if (index >= tokens.size()) begin
+        fail("missing field");
+        return '0;
+      end
+      s = tokens[index];
+      for (int i = 0; i < s.len(); i++) if (s[i] == ".") dot = i;
+      if (dot < 0) begin
+        version = dec_value(s, ok);
+        if (!ok || version < 0) fail($sformatf("bad position '%s'", s));
+        return version_position(version);
+      end
+      version = dec_value(s.substr(0, dot - 1), ok);
+      change = dec_value(s.substr(dot + 1, s.len() - 1), ok_change);
+      if (!ok || !ok_change || version < 1 || change < 1) fail($sformatf("bad position '%s'", s));
+      return {32'(version - 1), 32'(change)};
+    endfunction
+
     local function step_fn steps(const ref string tokens[$], input int first, input bit more = 1'b0);
       step_fn s = new();
       int n = dec(tokens, first);
       if (n < 1) fail("empty step function");
       if (more ? tokens.size() < first + 1 + 2 * n : tokens.size() != first + 1 + 2 * n) fail("step function length");
       for (int i = 0; i < n && !bad; i++) begin
-        s.version.push_back(dec(tokens, first + 1 + 2 * i));
+        s.position.push_back(place(tokens, first + 1 + 2 * i));
         s.result.push_back(128'(hex(tokens, first + 2 + 2 * i, 32)));
-        if (i == 0 && s.version[0] != 0) fail("step function must start at version 0");
-        if (i > 0 && s.version[i] < s.version[i - 1]) fail("step versions descending");
-        if (i > 0 && s.version[i] == 0) fail("a middle result before version 0");
+        if (i == 0 && s.position[0] != 0) fail("step function must start at version 0");
+        if (i > 0 && s.position[i] <= s.position[i - 1]) fail("step positions not ascending");
       end
       return s;
     endfunction
@@ -359,7 +419,7 @@ package ila_case_pkg;
             k.fv = hex(tokens, 5, 128);
             k.step = steps(tokens, 6, 1'b1);
             if (k.first >= k.command || k.last < k.command) fail("focus key versions do not hold its command");
-            n = 6 + 1 + 2 * k.step.version.size();
+            n = 6 + 1 + 2 * k.step.position.size();
             for (int i = n; i < tokens.size() && !bad; i++) begin
               bit ok;
               string word = tokens[i];

@@ -36,6 +36,7 @@ module ila_top_tb;
   localparam int StressInsertedMin = 200;
   localparam int StressDeletedMin = 200;
   localparam int StressBetweenMin = 1;
+  localparam int StressHeldInChainMin = 1;
   localparam int StressMissPercentMin = 5;
 
   // clock and reset
@@ -199,6 +200,7 @@ module ila_top_tb;
   // churn stress totals
   int            total_misses;
   int            total_between;
+  int            total_held_in_chain;
   int            focus_results;
   int            focus_moved;
   int            focus_moved_seen;
@@ -500,7 +502,7 @@ module ila_top_tb;
   bit  cpl_counted;
   int  cmds_in_progress;
   bit  in_packet;
-  int  last_rank;
+  position_t last_position = '0;
   int  last_result_move = -1000;
   int  last_write_slot = -1000;
   bit  b_pending;
@@ -671,23 +673,23 @@ module ila_top_tb;
   int  stall_latency_max;
   int  stall_results;
 
-  // pick the lowest rank in the lookup's window, never below the rank of the previous result
+  // Take the lowest position in the lookup's window that gives the result, never below the previous
+  // result's. The positions of a correct design never descend, so this choice stays at or below the
+  // true one of every result and cannot reject it, and a result with no such position is out of order.
+  function automatic bit accepts(step_fn step, int lo, int hi, logic [127:0] seen, bit streamed, logic [31:0] tag,
+                                 position_t last, output position_t chosen);
+    position_t low = version_position(lo);
+    return step.find(low > last ? low : last, version_position(hi), seen, streamed, tag, chosen);
+  endfunction
+
   function automatic void check_result(pending_lookup p, logic [127:0] seen);
-    logic [127:0] allowed[$];
-    int chosen = -1;
-    int first = 2 * p.lo > last_rank ? 2 * p.lo : last_rank;
-    for (int rank = first; rank <= 2 * p.hi && chosen < 0; rank++) begin
-      p.item.step.at_rank(rank, allowed);
-      foreach (allowed[k]) begin
-        logic [127:0] e = allowed[k];
-        if (p.item.streamed) e[95:64] = p.item.tag;
-        if (e === seen) chosen = rank;
-      end
-    end
-    if (chosen < 0)
-      $fatal(1, "%s: result %032h of lookup tag %08h accepted in cycle %0d, versions %0d to %0d (rank not below %0d), expected%s",
-             where(p.item.line), seen, p.item.tag, p.accepted, p.lo, p.hi, last_rank, p.item.step.image());
-    last_rank = chosen;
+    position_t chosen;
+    position_t previous = last_position;
+    if (!accepts(p.item.step, p.lo, p.hi, seen, p.item.streamed, p.item.tag, last_position, chosen))
+      $fatal(1, "%s: result %032h of lookup tag %08h accepted in cycle %0d, versions %0d to %0d (not below v%s), expected%s",
+             where(p.item.line), seen, p.item.tag, p.accepted, p.lo, p.hi, position_image(last_position),
+             p.item.step.image());
+    last_position = chosen;
     total_results++;
     if (seen[127]) begin
       total_hits++;
@@ -696,17 +698,81 @@ module ila_top_tb;
       total_misses++;
     end
     if (p.lo != p.hi) total_open_windows++;
-    if (chosen % 2 != 0) begin
+    if (inside_chain(chosen)) begin
       automatic bit whole = 1'b0;
       total_middles++;
-      for (int v = p.lo; v <= p.hi && !whole; v++) begin
-        logic [127:0] e = p.item.step.at(v);
-        if (p.item.streamed) e[95:64] = p.item.tag;
-        if (e === seen) whole = 1'b1;
-      end
+      for (int v = p.lo; v <= p.hi && !whole; v++)
+        whole = p.item.step.gives_at(version_position(v), seen, p.item.streamed, p.item.tag);
       if (!whole) total_between++;
     end
+    // the previous result left this one a lower bound inside a move chain, above a state of that chain
+    // in which the key gives another result
+    if (inside_chain(previous) && previous > version_position(p.lo)) begin
+      automatic position_t start = version_position(previous[63:32]);
+      if (start < version_position(p.lo)) start = version_position(p.lo);
+      if (p.item.step.differs(start, previous, seen, p.item.streamed, p.item.tag)) total_held_in_chain++;
+    end
     if (p.item.key != null) count_events(p, seen);
+  endfunction
+
+  // The order check on a made-up insert, command 1, whose chain moves two blocks in its commit changes
+  // 1 and 2 before the rule's own. Key a finds the first block, key b the second and key c the new rule.
+  // Each sequence is looked up in the window of versions 0 to 1.
+  function automatic bit order_accepted(step_fn step[$], logic [127:0] seen[$]);
+    position_t last = '0;
+    position_t chosen;
+    foreach (step[i]) begin
+      if (!accepts(step[i], 0, 1, seen[i], 1'b0, 32'd0, last, chosen)) return 0;
+      last = chosen;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit accepted_alone(step_fn step, int lo, int hi, logic [127:0] seen, bit streamed, logic [31:0] tag);
+    position_t chosen;
+    bit taken = accepts(step, lo, hi, seen, streamed, tag, '0, chosen);
+    if (taken && (chosen < version_position(lo) || chosen > version_position(hi)))
+      $fatal(1, "%s: order check placed a result outside its window", test_name);
+    return taken;
+  endfunction
+
+  function automatic int check_order_self();
+    step_fn a = new();
+    step_fn b = new();
+    step_fn c = new();
+    step_fn streamed = new();
+    int checks = 0;
+    a.position = '{version_position(0), {32'd0, 32'd1}};
+    a.result = '{128'ha0, 128'ha1};
+    b.position = '{version_position(0), {32'd0, 32'd2}};
+    b.result = '{128'hb0, 128'hb1};
+    c.position = '{version_position(0), version_position(1)};
+    c.result = '{128'hc0, 128'hc1};
+    checks++;
+    if (!order_accepted('{b, a, b, a, c, c, a}, '{128'hb0, 128'ha1, 128'hb1, 128'ha1, 128'hc0, 128'hc1, 128'ha1}))
+      $fatal(1, "%s: order check refuses the commit changes of a chain in their order", test_name);
+    checks++;
+    if (order_accepted('{b, a}, '{128'hb1, 128'ha0}))
+      $fatal(1, "%s: order check accepts the second block's move before the first block's", test_name);
+    checks++;
+    if (order_accepted('{a, a}, '{128'ha1, 128'ha0}))
+      $fatal(1, "%s: order check accepts a block's move undone", test_name);
+    checks++;
+    if (order_accepted('{c, b}, '{128'hc1, 128'hb0}))
+      $fatal(1, "%s: order check accepts the rule's commit change before a block's move", test_name);
+    checks++;
+    if (accepted_alone(c, 0, 0, 128'hc1, 1'b0, 32'd0))
+      $fatal(1, "%s: order check accepts a command after the last header", test_name);
+    checks++;
+    if (accepted_alone(a, 1, 1, 128'ha0, 1'b0, 32'd0))
+      $fatal(1, "%s: order check accepts a state before the last completion", test_name);
+    checks++;
+    streamed.position = '{version_position(0)};
+    streamed.result = '{{1'b1, 31'd0, 32'h0000_1111, 64'h77}};
+    if (!accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_2222, 64'h77}, 1'b1, 32'h0000_2222) ||
+        accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_3333, 64'h77}, 1'b1, 32'h0000_2222))
+      $fatal(1, "%s: order check does not compare the tag of a streamed lookup", test_name);
+    return checks;
   endfunction
 
   // a focus result counts once for every kind of change that its window spans, and apart once more
@@ -723,7 +789,7 @@ module ila_top_tb;
     foreach (key.event_version[i]) begin
       automatic int v = key.event_version[i];
       if (v > p.lo && v <= p.hi) begin
-        automatic logic [127:0] earlier = key.step.at(v - 1);
+        automatic logic [127:0] earlier = key.step.at(version_position(v - 1));
         automatic bit changed;
         earlier[95:64] = p.item.tag;
         changed = earlier !== seen;
@@ -1200,7 +1266,7 @@ module ila_top_tb;
     packet = null;
     hdr_count = base;
     cpl_offered = base;
-    last_rank = 2 * base;
+    last_position = version_position(base);
     cpl_counted = 1'b0;
     cmds_in_progress = 0;
     in_packet = 1'b0;
@@ -1255,8 +1321,11 @@ module ila_top_tb;
              focus_deleted_seen);
     $display("stress results only possible between two commit changes of one command %0d (at least %0d)", total_between,
              StressBetweenMin);
+    $display("stress results held above a state of a move chain by the result before them %0d (at least %0d)",
+             total_held_in_chain, StressHeldInChainMin);
     if (total_misses < misses_needed || winners.num() < StressWinnersMin || focus_moved < StressMovedMin ||
-        focus_inserted < StressInsertedMin || focus_deleted < StressDeletedMin || total_between < StressBetweenMin)
+        focus_inserted < StressInsertedMin || focus_deleted < StressDeletedMin || total_between < StressBetweenMin ||
+        total_held_in_chain < StressHeldInChainMin)
       missed = 1'b1;
     if (missed) begin
       $display("stress below a threshold (make test-%s)", test_name);
@@ -1289,6 +1358,7 @@ module ila_top_tb;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "%s: no +case=<file>", test_name);
     cases = new();
     if (!cases.load(path)) $fatal(1, "%s: %s: %s", test_name, path, cases.error);
+    $display("checked the result order check on %0d made-up sequences", check_order_self());
     foreach (cases.pool[id]) key_ids.push_back(id);
 
     // a falling edge at the start so that every asynchronous reset sees it
@@ -1484,8 +1554,9 @@ module ila_top_tb;
       if (r.kind == REC_SKEW || r.kind == REC_PAIR) i += 2;
     end
     if (!finished) $fatal(1, "%s: case file ended without an end record", test_name);
-    $display("checked %0d results, %0d hits, %0d with a command in flight, %0d between the commits of one command",
-             total_results, total_hits, total_open_windows, total_middles);
+    $display("%s", $sformatf({"checked %0d results, %0d hits, %0d with a command in flight, %0d between the commit",
+                              " changes of one command, %0d held above a state of a move chain by the result before"},
+                             total_results, total_hits, total_open_windows, total_middles, total_held_in_chain));
     $display("checked %0d completions, %0d refused, %0d register responses (%0d cycles with a request held behind one), %0d resets",
              total_completions, total_refused, total_registers, total_held, total_resets);
     $display("checked %0d write slots: %0d windows exact, %0d bounded by cycles at the outstanding limit, %0d cut by a reset",

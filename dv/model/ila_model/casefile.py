@@ -23,22 +23,27 @@ def clone(device):
     return twin
 
 
-class Tracker:
-    """Result of one lookup as a step function of the version.
+def position_text(position):
+    """Case-file token of a position, "v" for version v and "v.j" after change j of command v."""
+    version, change = position
+    return "%d" % version if change == 0 else "%d.%d" % (version + 1, change)
 
-    A version may appear several times in a row. All but the last of its
-    results are those a lookup can see while the command's move chain is
-    partly committed, and the last holds from that version on.
+
+class Tracker:
+    """Result of one lookup as a step function of the commit changes.
+
+    A position (v, 0) is version v, the state after command v, and (v, j) is the state after the first
+    j commit changes of command v + 1 with more to come. The commit changes of an insert are those of
+    its moved blocks in the order of the moves and then the rule's own, so positions order every
+    commit change of a run.
     """
 
-    def __init__(self, device, profile, fields, tag=0, compact=False):
+    def __init__(self, device, profile, fields, tag=0):
         self.profile = profile
         self.fields = fields
         self.tag = tag
         self.steps = []
         self.streamed_at = None
-        # a compact tracker writes no step for a command whose moves leave its result as it was
-        self.compact = compact
         self.rebuild(device)
 
     def rebuild(self, device):
@@ -74,10 +79,14 @@ class Tracker:
         return dev.result_beat(1, rule.first_hit(self.matching[number]), self.tag, rule.action)
 
     def update(self, device, outcome):
-        """Apply one command, returning the results seen while its moves are partly done."""
+        """Apply one command, returning (change, result) for a result that its move chain changes.
+
+        Until the rule's own commit change the winner stays the one before the command, and only the
+        commit change of the winner's block changes the entry that the key reports.
+        """
         before = self.steps[-1][1]
         if not self.enabled:
-            return [before] if outcome.moved else []
+            return []
         first = min(self.matching) if self.matching else None
         inserted = outcome.inserted
         if inserted is not None and inserted.profile == self.profile:
@@ -87,44 +96,46 @@ class Tracker:
         deleted = outcome.deleted
         if deleted is not None and deleted.profile == self.profile:
             self.matching.pop(deleted.number, None)
-        if not outcome.moved:
+        if first is None or first not in outcome.moved or first not in device.rules:
             return []
-        middle = [before]
-        if first is not None and first in outcome.moved and first in device.rules:
-            moved = self.result(device, first)
-            if moved != before:
-                middle.append(moved)
-        return middle
+        moved = self.result(device, first)
+        if moved == before:
+            return []
+        return [(outcome.commit_change[first], moved)]
 
-    def record(self, version, result, middle=()):
-        if self.compact and self.steps and list(middle) == [result] and self.steps[-1][1] == result:
-            middle = ()
-        for partial in middle:
-            self.steps.append((version, partial))
-        if middle or not self.steps or result != self.steps[-1][1]:
-            self.steps.append((version, result))
+    def _put(self, position, result):
+        if self.steps and self.steps[-1][0] == position:
+            self.steps.pop()
+        if not self.steps or self.steps[-1][1] != result:
+            self.steps.append((position, result))
+
+    def record(self, version, result, chain=()):
+        for change, partial in chain:
+            self._put((version - 1, change), partial)
+        self._put((version, 0), result)
 
     def restate(self, version, result):
         """Settings changed without a command."""
-        last_version, last = self.steps[-1]
+        (last_version, change), last = self.steps[-1]
         if result == last:
             return
+        # a result from a state inside a chain holds from the end of that command
+        if change:
+            last_version += 1
         if self.streamed_at is not None and self.streamed_at >= last_version:
             raise ValueError("key result changed by a register write after it was streamed")
-        if last_version == version:
-            self.steps[-1] = (version, result)
-        else:
-            self.steps.append((version, result))
+        self._put((version, 0), result)
+
+    def _from(self, start):
+        current = [r for p, r in self.steps if p <= (start, 0)][-1]
+        return [((0, 0), current)] + [(p, r) for p, r in self.steps if p > (start, 0)]
 
     def render(self, start=0):
-        steps = [(v, r) for v, r in self.steps if v > start]
-        current = [r for v, r in self.steps if v <= start][-1]
-        steps = [(0, current)] + steps
-        return "%d %s" % (len(steps), " ".join("%d %032x" % step for step in steps))
+        steps = self._from(start)
+        return "%d %s" % (len(steps), " ".join("%s %032x" % (position_text(p), r) for p, r in steps))
 
     def hit_bits(self, start):
-        return {r >> 127 for v, r in self.steps if v > start} | \
-            {[r for v, r in self.steps if v <= start][-1] >> 127}
+        return {r >> 127 for _, r in self._from(start)}
 
 
 class CaseWriter:
@@ -215,8 +226,8 @@ class CaseWriter:
         self.lines.append("cpl %032x" % outcome.beat)
         self.window_log.append(("cmd", beats))
         for tracker in self.window_lookups + self.keys:
-            middle = tracker.update(self.device, outcome)
-            tracker.record(self.version, tracker.result(self.device), middle)
+            chain = tracker.update(self.device, outcome)
+            tracker.record(self.version, tracker.result(self.device), chain)
         self._follow(outcome)
         return outcome
 
@@ -224,9 +235,9 @@ class CaseWriter:
         """Update the focus keys and note the commands that change their winning rule."""
         for tracker in self.focus_keys:
             before = tracker.winner()
-            middle = tracker.update(self.device, outcome)
+            chain = tracker.update(self.device, outcome)
             after = tracker.winner()
-            tracker.record(self.version, tracker.result(self.device), middle)
+            tracker.record(self.version, tracker.result(self.device), chain)
             if outcome.inserted is not None and after == outcome.inserted.number:
                 tracker.events.append("i%d" % self.version)
             if outcome.deleted is not None and before == outcome.deleted.number:
@@ -282,8 +293,8 @@ class CaseWriter:
             if event[0] == "cmd":
                 outcome = twin.command(event[1])
                 version += 1
-                middle = tracker.update(twin, outcome)
-                tracker.record(version, tracker.result(twin), middle)
+                chain = tracker.update(twin, outcome)
+                tracker.record(version, tracker.result(twin), chain)
             elif event[0] == "cfg":
                 if twin.write(*event[1:]) == dev.RESP_OKAY:
                     tracker.rebuild(twin)
@@ -308,7 +319,7 @@ class CaseWriter:
 
         Its results are known from the current version up to `after` versions past the command.
         """
-        tracker = Tracker(self.device, profile, fields, compact=True)
+        tracker = Tracker(self.device, profile, fields)
         tracker.record(self.version, tracker.result(self.device))
         tracker.first = self.version
         tracker.last = command + after

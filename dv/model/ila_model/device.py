@@ -257,6 +257,8 @@ class Outcome:
         self.inserted = None
         self.deleted = None
         self.moved = {}
+        # commit change of each moved block, counted from 1 in the order of the moves
+        self.commit_change = {}
         self.moves = 0
         # write slots and entry writes of an insert completed with OK
         self.slots = 0
@@ -447,6 +449,7 @@ class Device:
         outcome = done(ST_OK, total, moves, counts)
         outcome.inserted = rule
         outcome.moved = moved
+        outcome.commit_change = {number: index + 1 for index, number in enumerate(moved)}
         outcome.writes = total + moves
         outcome.slots = slots(total, rule.banks) + sum(
             slots(self.block_writes(number, old), rule.banks) for number, old in moved.items())
