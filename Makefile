@@ -8,9 +8,10 @@ PYTHON ?= python3
 RTL_F := rtl/ila.f
 MODEL_F := dv/models/models.f
 
+# every warning fails the build, and the waivers with their reasons are in the two .vlt files
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+	flow/lint_waivers.vlt dv/sim_waivers.vlt \
 	-CFLAGS -O1
 
 TESTS :=

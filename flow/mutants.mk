@@ -9,8 +9,12 @@ MUTANT_TIMEOUT ?= 1800
 # or add a signal would otherwise change the model's header, which every object includes. The
 # unit models compile at -O0, because their builds cost far more than their runs, and the
 # top-level model keeps -O1 for its longer runs.
+# A fault can make a comparison constant or two case items overlap, which Verilator reports.
+# Those rules are off in fault builds only, so that such a row still runs against its test.
+FAULT_BUILD_WAIVERS := -Wno-UNSIGNED -Wno-CMPCONST -Wno-CASEOVERLAP
+
 ifeq ($(MUTANT_BUILD),1)
-VERILATOR_SIM_FLAGS += --output-groups 0 --public-flat-rw -CFLAGS -O0
+VERILATOR_SIM_FLAGS += --output-groups 0 --public-flat-rw -CFLAGS -O0 $(FAULT_BUILD_WAIVERS)
 $(TOP_SIM): VERILATOR_SIM_FLAGS += -CFLAGS -O1
 endif
 

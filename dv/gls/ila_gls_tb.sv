@@ -289,8 +289,8 @@ module ila_gls_tb;
           digits = 1'b0;
         end else if (letter >= "0" && letter <= "9") begin
           digits = 1'b1;
-          if (dotted) change = change * 10 + (letter - "0");
-          else version = version * 10 + (letter - "0");
+          if (dotted) change = change * 10 + 32'(letter - "0");
+          else version = version * 10 + 32'(letter - "0");
         end else if (letter != 8'd0) begin
           ok = 1'b0;
         end

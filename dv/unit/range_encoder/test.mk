@@ -10,4 +10,4 @@ test-range_encoder:
 faults-range_encoder:
 	@mkdir -p $(BUILD)/faults/range_encoder
 	$(PYTHON) dv/unit/range_encoder/run_faults.py --build $(BUILD)/faults/range_encoder \
-		--verilator "$(VERILATOR) $(VERILATOR_SIM_FLAGS)"
+		--verilator "$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(FAULT_BUILD_WAIVERS)"
