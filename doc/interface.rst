@@ -973,7 +973,8 @@ in the cycle in which a write to *p* takes effect, the command wins. Its
 snapshot holds the old settings, and the write is refused.
 
 A profile write takes effect only once every commit change that entered the
-lookup pipeline before it has reached the match resolver, and the checks above
+lookup pipeline up to and including the cycle in which the write was taken has
+reached the match resolver, and the checks above
 are made in the cycle in which it takes effect. No commit change enters the
 pipeline while a write waits, so the commands in progress hold their commit
 changes for that time and keep their order. A write taken in cycle *t*

@@ -129,8 +129,8 @@ Tests
 The top-level cases are listed below. Each is run with its own testbench
 seed. The testbench adds random gaps and backpressure except under
 ``+always_ready``, which holds every ready high and leaves out the gaps. The
-measured churn seeds, ``stall``, ``region_isolation`` and the overlap, hazard
-and slot cases run that way, except where their entry below names random
+measured churn seeds, ``stall``, ``region_isolation``, ``intake_beats`` and
+the overlap, hazard and slot cases run that way, except where their entry below names random
 gaps and ready, and those that need a held port or a stall make it with
 records of their case file.
 
@@ -547,8 +547,9 @@ in the cycle in which ``STATUS`` counts it as made.
        taken in cycle *t* ≥ *r*\ :sub:`2` takes effect no earlier than cycle
        *r*\ :sub:`1` + 9, so its response must not be offered before cycle
        *r*\ :sub:`1` + 10. The latest such pair is used. A commit change in
-       cycle *t* is not used, because the specification does not say whether
-       a write taken in that cycle waits for it.
+       cycle *t* itself is not used, so the check is one cycle weaker than
+       the rule of Profile changes in the interface specification, under
+       which the write waits for that change as well.
    * - Bit 4 high
      - A ``STATUS`` read taken from cycle *t* + 2 up to two cycles before the
        response of a profile write taken in cycle *t*

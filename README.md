@@ -459,7 +459,7 @@ multiplexer selects from the set bit of the bank marker instead of about
 expander is laid out as its three submodules (`ila_rule_expander_gen`,
 `_buffer` and `_emit`), so the 12,073 cells of its top module are not laid
 out. The update engine is laid out as the six modules it instantiates: the
-plan stage (with the planner), the order queue, the space lists and the
+plan stage (with the planner), the order queue, the free counts and the
 neighbour links whole, and the rule map (about 24,200 cells) and the write
 stage (with the mover and the entry mirror, 35,608 cells and 76 RAM macros)
 with `ILA_LAYOUT_TABLE`. Its thin top (about 265 cells) and its rule table
