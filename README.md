@@ -139,6 +139,15 @@ CI.
 | `make gls` | The netlist of `make synth` in Icarus | no |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit, or one, in the OpenROAD flow with the corner check | no |
 
+Every Verilator build fails on a warning, the simulations of `make test`,
+`make coverage`, `make mutants` and `make gls-rtl` as well as `make lint`. The
+RTL waivers are those of the lint, in `flow/lint_waivers.vlt` and in inline
+`lint_off` comments, each with its reason. The testbench waivers are in
+`dv/sim_waivers.vlt`, where each entry names one testbench file and gives its
+reason. The fault builds of `make mutants`, `make faults-top` and
+`make faults-range_encoder` also turn off the three rules that a fault can trip
+by itself (a comparison made constant, case items made to overlap).
+
 Every target builds into `build/` unless `BUILD=<folder>` is given. `JOBS`,
 `TEST_JOBS` and `CI_JOBS` set the parallel jobs and default to the number of
 cores (four for `TEST_JOBS`). `make synth`, `make gls` and `make pnr` need
@@ -460,9 +469,19 @@ expander is laid out as its three submodules (`ila_rule_expander_gen`,
 `_buffer` and `_emit`), so the 12,073 cells of its top module are not laid
 out. The update engine is laid out as the six modules it instantiates: the
 plan stage (with the planner), the order queue, the free counts and the
-neighbour links whole, and the rule map (about 24,200 cells) and the write
-stage (with the mover and the entry mirror, 35,608 cells and 76 RAM macros)
-with `ILA_LAYOUT_TABLE`. Its thin top (about 265 cells) and its rule table
+neighbour links whole, the rule map (about 24,200 cells) with
+`ILA_LAYOUT_TABLE`, and the write stage (the mover and the entry mirror) with
+`ILA_LAYOUT_NARROW_KEY`. Quarter-depth banks would leave the write stage's
+mirror at 76 RAM macros, each three quarters empty, because the number of
+macros follows the width of the mirror word and not its depth. With the
+four-word key the word has 205 bits instead of 717, and the stage synthesizes
+to 15,241 cells with 20 macros. Its sixth 39-bit slice would hold only rule
+bits, which nothing but an assertion reads, so synthesis removes it. Every
+position, row and address keeps its full width, so the control paths and the
+reciprocal multiply of the mover are laid out at full size, but the mover's
+data path (the copy register, the mirror's read multiplexer and its write data)
+is 205 bits wide instead of 717, so the layout understates the wiring and the
+select load of that path. Its thin top (about 265 cells) and its rule table
 RAM are not laid out. The commit converter and every other unit are laid out
 whole.
 
@@ -476,7 +495,7 @@ then needs hold buffers only for the skew of the tree, not for its whole
 insertion delay. With it, CTS found no hold violation in the key builder, the
 expander buffer and the reduced resolver, where it had inserted 7,085 hold
 buffers in the key builder and 28,764 in the resolver before, and the write
-stage's hold repair converged at 7,035 buffers where it had been stopped at
+stage's hold repair, on its earlier die of 76 macros, converged at 7,035 buffers where it had been stopped at
 31,000 without converging. The routed SDC of each run keeps the reference, so
 `syn/pnr_corners.tcl` times the ports the same way.
 
@@ -492,12 +511,10 @@ The RAM units use their own floorplan files: a 50 ps hold margin, because
 routing moves the flop clocks earlier than the RAM clocks by up to 55 ps
 against the global-route estimate, and clock clusters of 10 sinks within
 20 um, which cut the flop skew of the action fetch from 234 ps to 136 ps.
-The write stage leaves the clusters to CTS, because on its die the small
-clusters left a hold violation that repair could not close (see the known
-issues).
-The write stage places its 76 mirror macros in two rows of 19 columns, each
+The write stage places its 20 mirror macros in two rows of five columns, each
 column holding the four macros of one 39-bit slice of the mirror word as two
-facing pairs, on a die of 993 by 370 um.
+facing pairs, on a die of 269 by 370 um, and uses the same clock clusters as
+the other RAM units.
 The rule map is placed at 25% utilization and a density of 0.40, because at
 the common 40% its multiplexers used 42% of the global-route resources and
 detailed routing had 15,857 violations after its first pass. At 25% the
@@ -691,10 +708,27 @@ Each line gives the issue and its reason.
   limit of four commands keeps the engine's completion queue from filling
   while an insert commits, so no stimulus at the ports tells it from the RTL.
   `make test-update_engine` catches it.
-- The top-level model does not order the commit changes within one move
-  chain, so two results that both fall inside a chain are accepted in either
-  order, and a fault that swapped two commit changes of one chain would pass
-  the top-level tests.
+- The top-level checker holds results to the order of the commit changes
+  inside each move chain, but it ties no state to the cycles of the write
+  slots, so a block's commit change made late in its chain, still in order,
+  passes. A chain's order shows only through the keys whose winners it moves,
+  the churn stress aims keys at up to three rules of each chain, and a move
+  that leaves a key's first matching entry in place shows nothing. With the
+  model's chain order reversed, 33 of the 59 top-level tests still pass, among
+  them `top_slot_block_move` and `top_hazard_move_every_cycle`, and
+  `top_stress` passes with the planted fault `f210`. The gate-level case has no
+  lookup inside a partly committed chain, so its order check is never
+  exercised there.
+- Planted fault `f210` is three statements on one line of the mover, not a
+  one-line edit like the other rows, because the order of a chain is spread
+  over the mover's state transitions and register loads. It acts only on an
+  insert that moves blocks on both sides of the gap, and `top_hazard_gap_sides`
+  has exactly one such insert.
+- The entry mirror stores each entry's rule, which only an assertion of the
+  mover reads. At full size those 13 bits fit in the 19th column of 39-bit
+  macros that the 704 bits of pattern and action need anyway, so they cost no
+  macro. With the narrow key of the write stage's layout, synthesis removes
+  the column that holds only rule bits.
 - Verilator 5.052 never counts a `case` item or an `if` arm that ends in a
   function `return`, so ten such points of `ila_rule_expander_gen` and
   `ila_update_engine_space` are excluded from coverage with that reason
