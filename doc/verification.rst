@@ -257,6 +257,17 @@ records of their case file.
    * - ``hazard_move_every_cycle``
      - Lookups on a rule in every cycle of its move, up and down, by distances
        around the 60 entries of one move step
+   * - ``hazard_chain_order``
+     - Seven move chains in each of three regions, of one, two and five
+       banks, each region packed but for the chain's site at its top: three,
+       four and six blocks on both sides of the gap, one block above and five
+       below, five above and one below, eight above only and eight below
+       only. Blocks are moved whole, by exactly their size and by less, and
+       free runs between blocks shorten the moves away from the gap. Every
+       moved block has one key whose reported entry its commit change alters,
+       and the new rule has one. These keys, at most 13, are looked up in
+       turn in every cycle from the insert's header until after its
+       completion.
    * - ``hazard_expander``
      - Rules whose expansion count outlasts the writes before them, refused
        with EXISTS, FULL and BUDGET after long counts
@@ -1387,8 +1398,9 @@ generator's seed on the command line, for example::
    make test-top_churn_s1 TOP_SEED_churn_s1=2001 \
         "TOP_GEN_churn_s1=dv/model/ila_cases.py --seed 2001"
 
-(the generator is ``dv/top/ila_top_cases.py`` or ``dv/top/ila_slot_cases.py``
-for the cases that name it in ``dv/top/test.mk``). A sweep of 27 random
+(the generator is ``dv/top/ila_top_cases.py``, ``dv/top/ila_slot_cases.py`` or
+``dv/top/ila_chain_cases.py`` for the cases that name it in
+``dv/top/test.mk``). A sweep of 27 random
 top-level tests on ten new seeds each, 282 runs in all with the reruns, found
 no design fault. On the 30 new churn seeds the lowest command rate was
 2.41 million a second, the lowest lookup rate 0.9558 and the longest latency
@@ -1596,18 +1608,20 @@ that lookups see is wrong.
    * - ``f210``
      - An insert that moves blocks on both sides of the gap moves the blocks
        below it first (``ila_update_engine_move``)
-     - ``hazard_gap_sides``
-     - Killed by the result check in cycle 33,863, the old entry of a block
-       above the gap after an earlier result had shown a block below it
-       moved
+     - ``hazard_chain_order``
+     - Killed by the result check in cycle 45,048, in the first chain, the
+       old entry of the farthest block above the gap after an earlier result
+       had shown the first block below it moved
 
 Before the result check held results to the order of the commit changes
 inside a chain, ``f210`` survived ``hazard_gap_sides`` and also passed
 ``hazard_full_pair``, ``exact_fill``, ``slot_backpressure``, ``full_churn``,
-``profile_soak`` and ``stress``. With the order check, ``hazard_full_pair``,
-``exact_fill`` and ``slot_backpressure`` fail as well, each in a run by hand,
-and ``stress`` still passes. The fault acts only on an insert that moves blocks
-on both sides, and ``hazard_gap_sides`` has exactly one.
+``profile_soak`` and ``stress``. With the order check, ``hazard_gap_sides``
+(cycle 33,863), ``hazard_full_pair``, ``exact_fill`` and
+``slot_backpressure`` fail as well, each in a run by hand, and ``stress``
+still passes. ``hazard_chain_order`` was written for the order of a chain
+from the specification, and twelve of its 21 chains move blocks on both sides
+of the gap, where ``hazard_gap_sides`` has one.
 
 One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
 18 rows and waived ``f110``, in 1,205 s and 1,748 s of processor time on a

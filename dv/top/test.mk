@@ -173,6 +173,16 @@ TOP_ARGS_slot_backpressure := +cycle_limit=600000
 TOP_ARGS_slot_reset_chain := +always_ready +cycle_limit=1000000
 TOP_ARGS_slot_partial_moves := +always_ready +cycle_limit=750000
 
+# move chains on both sides of the gap and on one side in regions of one, two and five banks, with one key
+# of every moved block and of the new rule taken in turn in every cycle
+CHAIN_CASES := hazard_chain_order
+TOP_CASES += $(CHAIN_CASES)
+TOP_TESTS += $(addprefix top_,$(CHAIN_CASES))
+TESTS += $(addprefix top_,$(CHAIN_CASES))
+$(foreach case,$(CHAIN_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_chain_cases.py))
+TOP_SEED_hazard_chain_order := 91
+TOP_ARGS_hazard_chain_order := +always_ready +cycle_limit=450000
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \

@@ -260,12 +260,17 @@ could tell a fault of the update path. Every count passed its threshold in the
 CI run above. The thresholds and the measured counts are in
 `doc/verification.rst`.
 
-Twelve hazard tests (`make test-top_hazard_<name>`) overlap commands in the
+Thirteen hazard tests (`make test-top_hazard_<name>`) overlap commands in the
 ways the update engine could get wrong, such as a delete of a block that a
 move chain carries, an insert and a delete of one rule back to back, a full
 region refilled by an insert and a delete together and reset across a chain,
 with lookups aimed at the rules in flight and every result and completion
-checked against the model. A profile register write takes effect within nine
+checked against the model. Every result must also lie at or after the state
+of the result before it, where every commit change of a move chain is a state
+of its own. `make test-top_hazard_chain_order` runs 21 chains with several
+blocks on one or both sides of the gap in regions of one, two and five banks,
+and looks up in turn, in every cycle of each chain, a key of every moved block
+whose reported entry that block's commit change alters. A profile register write takes effect within nine
 cycles even under back-to-back deletes, and not before the commit changes that
 polled `STATUS` reads show allow (`make test-top_profile_wait`,
 `make test-top_slot_profile_writes`, `make test-top_write_offset`), because
@@ -716,14 +721,17 @@ Each line gives the issue and its reason.
   that leaves a key's first matching entry in place shows nothing. With the
   model's chain order reversed, 33 of the 59 top-level tests still pass, among
   them `top_slot_block_move` and `top_hazard_move_every_cycle`, and
-  `top_stress` passes with the planted fault `f210`. The gate-level case has no
+  `top_stress` passes with the planted fault `f210`, which
+  `top_hazard_chain_order` catches. The specification allows two commit
+  changes of one chain to be a few cycles apart, and whether a result of
+  every block's state is seen depends on the spacing of this RTL's commits,
+  which the testbench does not report per block. The gate-level case has no
   lookup inside a partly committed chain, so its order check is never
   exercised there.
 - Planted fault `f210` is three statements on one line of the mover, not a
   one-line edit like the other rows, because the order of a chain is spread
   over the mover's state transitions and register loads. It acts only on an
-  insert that moves blocks on both sides of the gap, and `top_hazard_gap_sides`
-  has exactly one such insert.
+  insert that moves blocks on both sides of the gap.
 - The entry mirror stores each entry's rule, which only an assertion of the
   mover reads. At full size those 13 bits fit in the 19th column of 39-bit
   macros that the 704 bits of pattern and action need anyway, so they cost no
