@@ -817,7 +817,7 @@ before or after the insert gives. The commit changes of one insert enter the
 pipeline in the order of its block moves (`Insert placement`_), followed by
 the rule's own commit change. A lookup sees a prefix of them, and a later
 lookup never sees fewer of them than an earlier one.
-Each command's commit change enters the pipeline before its completion is
+Every commit change of a command enters the pipeline before its completion is
 offered, so:
 
 * A lookup accepted in or after the cycle in which a completion is first
