@@ -522,10 +522,9 @@ facing pairs, on a die of 269 by 370 um, and uses the same clock clusters as
 the other RAM units.
 The rule map is placed at 25% utilization and a density of 0.40, because at
 the common 40% its multiplexers used 42% of the global-route resources and
-detailed routing had 15,857 violations after its first pass. At 25% the
-global route uses 30%, but halfway through its first pass detailed routing
-still had 3,340 violations against 3,470 at 40%, so the larger die is not yet
-shown to help.
+detailed routing had 15,857 violations after its first pass. At 25% detailed
+routing had 14,315 violations after its first pass, 3,244 after its third and
+none after its stubborn-tile passes, with a router peak of 13.0 GB.
 
 Every figure in the table below is from a layout of the current RTL, with
 the port delays referenced to the clock tree, measured by `make pnr-<unit>`.
@@ -554,7 +553,7 @@ flow itself. Layouts of earlier RTL are not kept.
 | `ila_update_engine_order` | submodule | 5,319 | 726 | +1,011.4 | +30.9 | +1,427.4 | +35.0 | 0 | 26 min, 2 threads | pass |
 | `ila_update_engine_space` | submodule | 5,157 | 607 | +855.4 | +38.0 | +1,370.7 | +38.8 | 0 | 11 min, 4 threads | pass |
 | `ila_update_engine_links` | submodule, 8 RAM macros | 11,133 | 27,685 with the macros | +831.7 | +77.6 | +1,237.2 | +26.9 | 0 | 28 min, 4 threads | pass |
-| `ila_update_engine_map` | submodule, `ILA_LAYOUT_TABLE` | – | – | – | – | – | – | – | – | no layout yet |
+| `ila_update_engine_map` | submodule, `ILA_LAYOUT_TABLE` | 27,639 | 3,251 | +488.5 | +61.1 | +1,104.0 | +38.1 | 0 | 100 min, 4 threads | pass |
 | `ila_update_engine_write_stage` | submodule, `ILA_LAYOUT_TABLE`, 76 RAM macros | – | – | – | – | – | – | – | – | no layout yet |
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
