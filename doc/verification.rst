@@ -32,7 +32,11 @@ Tests
        generators. The interleaved order is checked against a walk of the
        priority order and the examples of the specification, result entries
        in regions of every size, and the write slots, entry writes and split
-       costs of inserts counted in slots.
+       costs of inserts counted in slots. A replay of random inserts and
+       deletes in regions of one, two and three banks works out every split,
+       displacement, move order and copied entry from the specification text
+       without the model's placement code, and compares the table and the
+       result of 16 keys after every commit change with the model.
    * - ``test-range_encoder``
      - Every mode on corner and random values against a reference encoder,
        with the encoder's own checks of each mode's code
@@ -456,9 +460,20 @@ this choice never lies above the true state of a result and cannot reject a
 correct design. A design that commits two blocks of one chain in the wrong
 order fails once a result shows the second block moved and a later one shows
 the first block still in its old place. At the start of every case the
-testbench runs this check on seven made-up sequences, among them such a
-swapped pair, a move undone and the rule's commit change before a move, and
-stops if it accepts one.
+testbench runs this check on eleven made-up sequences of one insert and stops
+if it decides one wrongly. The check must refuse each of the following:
+
+* such a swapped pair, a move seen and then undone, and the rule's commit
+  change seen before a block's move,
+* a block move or the rule's commit change in a window that ends before the
+  command's header,
+* the state before the command, or a state inside its move chain, in a window
+  that starts after its completion,
+* a streamed result with a tag other than that of its lookup.
+
+It must accept the commit changes in their order, a result that a later state
+of the chain gives again, and a streamed result with its own tag, and it must
+place a result that one state alone gives at exactly that state.
 
 A key's winner before or after a command is the lowest-numbered rule that the
 model finds for it at that version. The test fails when a count is below its
@@ -502,10 +517,11 @@ same reads.
      - 49
    * - Held inside a chain
      - Results that the result before them holds to a state inside a move
-       chain, where an earlier state of that chain in their window gives
-       another result
+       chain, where a result of their key that an earlier state of that chain
+       in their window gives is given by no state from there to the end of
+       the window
      - 1
-     - Not yet measured in ``make coverage``, 427 in the plain
+     - Not yet measured in ``make coverage``, 386 in the plain
        ``make test-top_stress``
    * - Misses
      - Results with hit low
@@ -528,6 +544,11 @@ its window. Results inside one command's move chain are held to the order of
 its commit changes like any others. The count held inside a chain gives the
 results for which that order excluded another result of their key, which is
 how often a swapped or early commit change of a chain could have been caught.
+A result is not counted when every other result of the earlier states is
+given again between the bound and the end of its window, because the order
+then excluded nothing. Two made-up cases at the start of every case check
+this count, one of each kind. The plain ``make test-top_hazard_chain_order``
+counts 5,947 such results.
 
 Profile write waits at the top
 ------------------------------

@@ -225,7 +225,7 @@ class ChainOrder(unittest.TestCase):
         for base, number in enumerate(lows):
             self.assertEqual(device.rules[number].count, 1)
             device.rules[number].base = base
-        fields = {n: field_vector({0: low, 1: n}) for n, low in lows.items()}
+        fields = {n: field_vector({0: low, 1: n}) for n, low in {**lows, 202: 48}.items()}
         keys = {n: Tracker(device, 0, f) for n, f in fields.items()}
         for tracker in keys.values():
             tracker.record(0, tracker.result(device))
@@ -234,12 +234,18 @@ class ChainOrder(unittest.TestCase):
         outcome = insert(device, 202, 48, 51, 202)
         return device, before, outcome, keys, fields
 
+    @staticmethod
+    def follow(device, outcome, keys):
+        for tracker in keys.values():
+            chain = tracker.update(device, outcome)
+            tracker.record(1, tracker.result(device), chain)
+
     def test_each_block_commit_is_a_position(self):
         device, before, outcome, keys, fields = self.chain()
         self.assertEqual(list(outcome.moved), [208, 204])
         self.assertEqual(outcome.commit_change, {208: 1, 204: 2})
+        self.follow(device, outcome, keys)
         for number, tracker in keys.items():
-            tracker.record(1, tracker.result(device), tracker.update(device, outcome))
             states = chain_states(before, outcome, device, 0, fields[number])
             # the step function gives the lookup after every commit change of the chain
             for change, state in enumerate(states[:-1], 1):
@@ -248,11 +254,15 @@ class ChainOrder(unittest.TestCase):
         self.assertEqual([p for p, _ in keys[208].steps], [(0, 0), (0, 1)])
         self.assertEqual([p for p, _ in keys[204].steps], [(0, 0), (0, 2)])
         self.assertEqual([p for p, _ in keys[200].steps], [(0, 0)])
+        # the key of the new rule misses until the rule's own commit change
+        self.assertEqual([p for p, _ in keys[202].steps], [(0, 0), (1, 0)])
+        self.assertEqual(keys[202].steps[0][1] >> 127, 0)
+        hit, _, _, action = dev.split_result(keys[202].steps[-1][1])
+        self.assertEqual((hit, action), (1, 0xA000 + 202))
 
     def test_swapped_commit_changes_are_refused(self):
         device, before, outcome, keys, _ = self.chain()
-        for tracker in keys.values():
-            tracker.record(1, tracker.result(device), tracker.update(device, outcome))
+        self.follow(device, outcome, keys)
         far, near = keys[208], keys[204]
         old_far, new_far = far.steps[0][1], far.steps[-1][1]
         old_near, new_near = near.steps[0][1], near.steps[-1][1]
@@ -685,7 +695,8 @@ class Generators(unittest.TestCase):
         tracker = Tracker(device, 0, field_vector({0: 3, 1: 1}))
         tracker.record(0, tracker.result(device))
         outcome = device.command(dev.insert_beats(0, 15, [(1, 6), (0, 0), (0, 0)], 0xF, 2 << 16, 0xFFFF << 16))
-        tracker.record(1, tracker.result(device), tracker.update(device, outcome))
+        chain = tracker.update(device, outcome)
+        tracker.record(1, tracker.result(device), chain)
         self.assertEqual([v for v, _ in tracker.steps], [(0, 0)])
 
 

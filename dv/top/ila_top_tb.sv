@@ -682,6 +682,31 @@ module ila_top_tb;
     return step.find(low > last ? low : last, version_position(hi), seen, streamed, tag, chosen);
   endfunction
 
+  // The previous result bounds this one from below at a state inside a move chain, and a result of the
+  // key that some state of that chain under the bound gives is given by no state from the bound to hi.
+  // A bound that leaves every other result of the window reachable has excluded nothing.
+  function automatic bit held_in_chain(step_fn step, int lo, int hi, logic [127:0] seen, bit streamed,
+                                       logic [31:0] tag, position_t previous);
+    position_t start;
+    position_t limit = version_position(hi);
+    int first;
+    if (!inside_chain(previous) || previous <= version_position(lo)) return 0;
+    start = version_position(previous[63:32]);
+    if (start < version_position(lo)) start = version_position(lo);
+    first = step.above(start);
+    if (first > 0) first--;
+    for (int i = first; i < step.position.size() && step.position[i] < previous; i++) begin
+      automatic logic [127:0] other = step.result[i];
+      automatic bit reached;
+      if (streamed) other[95:64] = tag;
+      reached = other === seen || step.gives_at(previous, other, streamed, tag);
+      for (int k = step.above(previous); k < step.position.size() && step.position[k] <= limit && !reached; k++)
+        reached = step.gives(k, other, streamed, tag);
+      if (!reached) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void check_result(pending_lookup p, logic [127:0] seen);
     position_t chosen;
     position_t previous = last_position;
@@ -705,19 +730,14 @@ module ila_top_tb;
         whole = p.item.step.gives_at(version_position(v), seen, p.item.streamed, p.item.tag);
       if (!whole) total_between++;
     end
-    // the previous result left this one a lower bound inside a move chain, above a state of that chain
-    // in which the key gives another result
-    if (inside_chain(previous) && previous > version_position(p.lo)) begin
-      automatic position_t start = version_position(previous[63:32]);
-      if (start < version_position(p.lo)) start = version_position(p.lo);
-      if (p.item.step.differs(start, previous, seen, p.item.streamed, p.item.tag)) total_held_in_chain++;
-    end
+    if (held_in_chain(p.item.step, p.lo, p.hi, seen, p.item.streamed, p.item.tag, previous)) total_held_in_chain++;
     if (p.item.key != null) count_events(p, seen);
   endfunction
 
   // The order check on a made-up insert, command 1, whose chain moves two blocks in its commit changes
   // 1 and 2 before the rule's own. Key a finds the first block, key b the second and key c the new rule.
-  // Each sequence is looked up in the window of versions 0 to 1.
+  // Key d changes at the first move and again at the rule's commit, and key e returns to its old result
+  // at the second move. Each sequence is looked up in the window of versions 0 to 1.
   function automatic bit order_accepted(step_fn step[$], logic [127:0] seen[$]);
     position_t last = '0;
     position_t chosen;
@@ -728,26 +748,31 @@ module ila_top_tb;
     return 1;
   endfunction
 
-  function automatic bit accepted_alone(step_fn step, int lo, int hi, logic [127:0] seen, bit streamed, logic [31:0] tag);
-    position_t chosen;
-    bit taken = accepts(step, lo, hi, seen, streamed, tag, '0, chosen);
-    if (taken && (chosen < version_position(lo) || chosen > version_position(hi)))
-      $fatal(1, "%s: order check placed a result outside its window", test_name);
-    return taken;
+  function automatic bit accepted_alone(step_fn step, int lo, int hi, logic [127:0] seen, bit streamed, logic [31:0] tag,
+                                        output position_t chosen);
+    return accepts(step, lo, hi, seen, streamed, tag, '0, chosen);
   endfunction
 
   function automatic int check_order_self();
     step_fn a = new();
     step_fn b = new();
     step_fn c = new();
+    step_fn d = new();
+    step_fn e = new();
     step_fn streamed = new();
+    position_t first_move = {32'd0, 32'd1};
+    position_t chosen;
     int checks = 0;
-    a.position = '{version_position(0), {32'd0, 32'd1}};
+    a.position = '{version_position(0), first_move};
     a.result = '{128'ha0, 128'ha1};
     b.position = '{version_position(0), {32'd0, 32'd2}};
     b.result = '{128'hb0, 128'hb1};
     c.position = '{version_position(0), version_position(1)};
     c.result = '{128'hc0, 128'hc1};
+    d.position = '{version_position(0), first_move, version_position(1)};
+    d.result = '{128'hd0, 128'hd1, 128'hd2};
+    e.position = '{version_position(0), first_move, {32'd0, 32'd2}, version_position(1)};
+    e.result = '{128'he0, 128'he1, 128'he0, 128'he1};
     checks++;
     if (!order_accepted('{b, a, b, a, c, c, a}, '{128'hb0, 128'ha1, 128'hb1, 128'ha1, 128'hc0, 128'hc1, 128'ha1}))
       $fatal(1, "%s: order check refuses the commit changes of a chain in their order", test_name);
@@ -761,17 +786,41 @@ module ila_top_tb;
     if (order_accepted('{c, b}, '{128'hc1, 128'hb0}))
       $fatal(1, "%s: order check accepts the rule's commit change before a block's move", test_name);
     checks++;
-    if (accepted_alone(c, 0, 0, 128'hc1, 1'b0, 32'd0))
+    if (!order_accepted('{e, e}, '{128'he1, 128'he0}))
+      $fatal(1, "%s: order check refuses a result that a later state of the chain gives again", test_name);
+    checks++;
+    if (accepted_alone(c, 0, 0, 128'hc1, 1'b0, 32'd0, chosen))
       $fatal(1, "%s: order check accepts a command after the last header", test_name);
     checks++;
-    if (accepted_alone(a, 1, 1, 128'ha0, 1'b0, 32'd0))
+    if (accepted_alone(a, 0, 0, 128'ha1, 1'b0, 32'd0, chosen))
+      $fatal(1, "%s: order check accepts a block move of a command before its header", test_name);
+    checks++;
+    if (accepted_alone(a, 1, 1, 128'ha0, 1'b0, 32'd0, chosen))
       $fatal(1, "%s: order check accepts a state before the last completion", test_name);
+    checks++;
+    if (accepted_alone(d, 1, 1, 128'hd1, 1'b0, 32'd0, chosen))
+      $fatal(1, "%s: order check accepts a state inside a command after its completion", test_name);
+    checks++;
+    foreach (d.position[i])
+      if (!accepted_alone(d, 0, 1, d.result[i], 1'b0, 32'd0, chosen) || chosen != d.position[i])
+        $fatal(1, "%s: order check places result %032h other than at v%s, the only state that gives it", test_name,
+               d.result[i], position_image(d.position[i]));
     checks++;
     streamed.position = '{version_position(0)};
     streamed.result = '{{1'b1, 31'd0, 32'h0000_1111, 64'h77}};
-    if (!accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_2222, 64'h77}, 1'b1, 32'h0000_2222) ||
-        accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_3333, 64'h77}, 1'b1, 32'h0000_2222))
+    if (!accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_2222, 64'h77}, 1'b1, 32'h0000_2222, chosen) ||
+        accepted_alone(streamed, 0, 0, {1'b1, 31'd0, 32'h0000_3333, 64'h77}, 1'b1, 32'h0000_2222, chosen))
       $fatal(1, "%s: order check does not compare the tag of a streamed lookup", test_name);
+
+    // results after a result of key a placed at the first move
+    checks++;
+    if (!held_in_chain(a, 0, 1, 128'ha1, 1'b0, 32'd0, first_move) ||
+        !held_in_chain(d, 0, 1, 128'hd1, 1'b0, 32'd0, first_move))
+      $fatal(1, "%s: chain count misses a result whose key's old result the order excluded", test_name);
+    checks++;
+    if (held_in_chain(c, 0, 1, 128'hc1, 1'b0, 32'd0, first_move) ||
+        held_in_chain(e, 0, 1, 128'he1, 1'b0, 32'd0, first_move))
+      $fatal(1, "%s: chain count takes a result whose key's other results stay in reach", test_name);
     return checks;
   endfunction
 
@@ -1358,7 +1407,7 @@ module ila_top_tb;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "%s: no +case=<file>", test_name);
     cases = new();
     if (!cases.load(path)) $fatal(1, "%s: %s: %s", test_name, path, cases.error);
-    $display("checked the result order check on %0d made-up sequences", check_order_self());
+    $display("checked the result order check and its chain count on %0d made-up sequences", check_order_self());
     foreach (cases.pool[id]) key_ids.push_back(id);
 
     // a falling edge at the start so that every asynchronous reset sees it
