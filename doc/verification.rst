@@ -1645,9 +1645,9 @@ from the specification, and twelve of its 21 chains move blocks on both sides
 of the gap, where ``hazard_gap_sides`` has one.
 
 One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
-18 rows and waived ``f110``, in 1,205 s and 1,748 s of processor time on a
-machine that was also running two layouts. The cycles above are those of that
-run. Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
+19 rows and waived ``f110``, in 542 s and 963 s of processor time with ccache,
+on a machine that was also running two layouts and formal proofs. The cycles
+above are those of that run. Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
 about 2% longer, but no check of the testbench looked at the beats after a
 header. ``intake_beats`` was written for it from the specification and kills
 it. Row ``f205`` first survived ``slot_profile_writes``, ``write_offset``,

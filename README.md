@@ -437,15 +437,17 @@ took 34 s on average, half of it in Verilator itself, and a fault in another
 unit 8 s. Without ccache every mutant compiles its whole model, and that case
 has not been timed.
 
-Nineteen further faults were planted by hand against the top-level tests, in
+Twenty further faults were planted by hand against the top-level tests, in
 the update engine, the commit path, the write slots, the register block, the
 key builder, the result queue, the search arbiter and the command intake
-(`dv/top/faults.tsv`, `make faults-top`, outside CI). One run killed 18 and
-waived one (f110) that no stimulus at the ports can tell from the RTL. Two
-rows had first survived, a profile write that does not wait for commit
-changes in flight and command beats held back behind a fourth header, and the
-checks that now kill them were written for them from the specification
-(`doc/verification.rst`, Planted faults of the top-level tests).
+(`dv/top/faults.tsv`, `make faults-top`, outside CI). One run killed 19 and
+waived one (f110) that no stimulus at the ports can tell from the RTL, in
+542 s on two jobs. Three rows had first survived, a profile write that does
+not wait for commit changes in flight, command beats held back behind a
+fourth header and a move chain whose lower side moves before its upper side
+(f210), and the checks that now kill them were written for them from the
+specification (`doc/verification.rst`, Planted faults of the top-level
+tests).
 
 ## Layout and gate-level results
 
@@ -706,7 +708,7 @@ Each line gives the issue and its reason.
   because every property it checks also follows from the exact result that
   the reference task checks in CI, there to depth 24. That was concluded by
   reading the properties, not shown by a tool.
-- `make faults-top` runs outside CI. Each of its 19 planted faults runs
+- `make faults-top` runs outside CI. Each of its 20 planted faults runs
   against one top-level test on one seed. Row f110, a commit change offered
   without room for its completion, is waived, because the command interface's
   limit of four commands keeps the engine's completion queue from filling
