@@ -551,7 +551,7 @@ flow itself. Layouts of earlier RTL are not kept.
 | `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 38 min, 2 threads | pass |
 | `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 159 min, 4 threads | pass |
 | `ila_rule_expander_emit` | submodule | 17,501 | 1,859 | +872.1 | +42.6 | +1,289.3 | +33.8 | 0 | 151 min, 4 threads | pass |
-| `ila_update_engine_plan_stage` | submodule | 9,747 | 1,135 | +443.1 | +31.1 | +965.8 | +31.4 | 0 | 24 min, 4 threads | pass |
+| `ila_update_engine_plan_stage` | submodule | 9,928 | 1,154 | +471.4 | +26.7 | +958.5 | +25.2 | 0 | 18 min, 4 threads | pass |
 | `ila_update_engine_order` | submodule | 5,319 | 726 | +1,011.4 | +30.9 | +1,427.4 | +35.0 | 0 | 26 min, 2 threads | pass |
 | `ila_update_engine_space` | submodule | 5,157 | 607 | +855.4 | +38.0 | +1,370.7 | +38.8 | 0 | 11 min, 4 threads | pass |
 | `ila_update_engine_links` | submodule, 8 RAM macros | 11,133 | 27,685 with the macros | +831.7 | +77.6 | +1,237.2 | +26.9 | 0 | 28 min, 4 threads | pass |
