@@ -7,13 +7,13 @@
 # detailed router's memory grows with the die. The core ends 5.6 um past the last column, so
 # the M5 stripe pair there crosses the rows of that gap well inside their ends.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 269 370
-export CORE_AREA = 1.08 1.08 267.92 368.92
+export DIE_AREA = 0 0 269 373
+export CORE_AREA = 1.08 1.08 267.92 371.92
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_stage_macros.tcl
 export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_stage_pins.tcl
 
 # no pins beside or below the macros
-export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-342 -exclude right:0-342
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-345 -exclude right:0-345
 
 # Most flops sit in the channels between the macros, as in the action fetch and the neighbour
 # links, where clusters of 10 sinks within 20 um cut the skew. On the earlier die, 993 um wide,

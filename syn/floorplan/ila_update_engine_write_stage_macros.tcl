@@ -38,12 +38,16 @@ if {2 * $width + $channel > $column_pitch} {
 }
 
 # Every pin of fakeram7_2048x39 is on M4 at 1.776 um steps from 0.06 um, so a macro whose
-# origin lies on a multiple of the M4 pitch has every pin on a track. The upper row is set one
-# pitch-rounded macro height above the lower one for that reason, not directly on it.
+# origin lies on a multiple of the M4 pitch has every pin on a track. The upper row is set a
+# pitch-rounded macro height and row gap above the lower one for that reason. With the rows
+# touching, the wire of each upper macro's lowest read pin stayed within M4 spacing of the
+# macro below, and detailed routing kept those ten violations through every later pass.
+set row_gap 2.4
 set pitch [[[ord::get_db_tech] findLayer M4] getPitchY]
 set lower [expr {[ord::microns_to_dbu [expr {$core_y + $edge_gap}]] + $pitch - 1}]
 set lower [expr {$lower / $pitch * $pitch}]
-set rise [expr {([$master getHeight] + $pitch - 1) / $pitch * $pitch}]
+set rise [expr {[$master getHeight] + [ord::microns_to_dbu $row_gap] + $pitch - 1}]
+set rise [expr {$rise / $pitch * $pitch}]
 set lower_y [ord::dbu_to_microns $lower]
 set upper_y [ord::dbu_to_microns [expr {$lower + $rise}]]
 set right [expr {$core_x + $edge_gap + ($columns - 1) * $column_pitch + 2 * $width + $channel}]
