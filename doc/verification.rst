@@ -521,15 +521,14 @@ same reads.
        in their window gives is given by no state from there to the end of
        the window
      - 1
-     - Not yet measured in ``make coverage``, 386 in the plain
-       ``make test-top_stress``
+     - 350 (386 in the plain ``make test-top_stress``)
    * - Misses
      - Results with hit low
      - 5% of results
      - 3,891 of 17,598 results
 
 The measured counts are those of ``make test-top_stress`` in the instrumented
-run of ``make coverage`` on the current RTL, which simulated 79,735 cycles.
+run of ``make coverage`` on the current RTL, which simulated 79,743 cycles.
 The plain build of ``make test-top_stress`` checks 17,659 results in 79,770
 cycles on the same seed. The testbench draws its gaps and keys with
 ``$urandom``, which in Verilator shares its generator with the random initial
@@ -1692,7 +1691,7 @@ fails on a row that matches no point.
 
 The figures below come from ``make coverage`` in the CI run on the current
 RTL. Every line and branch point of the RTL was covered and every cover point
-was hit, with 14 points excluded by 13 rows of the exclusion file, and all 79
+was hit, with 14 points excluded by 13 rows of the exclusion file, and all 81
 tests passed.
 
 .. list-table:: Points covered per RTL file, ``make coverage``
