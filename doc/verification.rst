@@ -1317,7 +1317,7 @@ of that run.
    * - Expansion, chunk 1 modes at 8 bits
      - ``abc bmc3``
      - 71 to 75
-     - no counterexample, complete for the mode (``cgfe1`` in 5,787 s)
+     - no counterexample, complete for the mode (``cgfe1`` in 2,571 process seconds)
      - ``make formal-expander``
    * - Expansion, chunk 2 and 4 modes at 8 bits
      - ``abc bmc3``
@@ -1332,28 +1332,28 @@ of that run.
    * - In-order results and the limit of 15 outstanding lookups (``order``)
      - ``abc bmc3``
      - 32 (28 in CI)
-     - no counterexample (1,345 s)
+     - no counterexample (497 s)
      - ``make formal-ordering-order``, ``make formal-ci``
    * - Every result equal to the reference in position order (``reference``)
      - ``abc bmc3``
      - 25 (24 in CI)
-     - no counterexample (927 s)
+     - no counterexample (393 s)
      - ``make formal-ordering-reference``, ``make formal-ci``
    * - A hit only from the lookup's own region, two regions of one bank
        (``region``)
      - ``abc bmc3``
      - 29 (27 in CI)
-     - no counterexample (634 s)
+     - no counterexample (195 s)
      - ``make formal-ordering-region``, ``make formal-ci``
    * - Every result equal to the reference, two regions (``region_reference``)
      - ``abc bmc3``
      - 25 (24 in CI)
-     - no counterexample (486 s)
+     - no counterexample (287 s)
      - ``make formal-ordering-region_reference``, ``make formal-ci``
    * - Commit atomicity (``atomic``)
      - ``abc bmc3``
      - 25
-     - no counterexample (1,868 s)
+     - no counterexample (710 s)
      - ``make formal-ordering-atomic``
    * - Write-slot spacing
      - ``abc pdr``
@@ -1393,11 +1393,12 @@ ordering tasks a few cycles short of their full depths (``order`` to 28,
 ``reference`` and ``region_reference`` to 24, ``region`` to 27). Those modes
 are proven in CI at 4-bit fields only, and ``make test-rule_expander_w8``
 simulates every 8-bit range of every mode. ``make formal`` runs every task at
-full depth. On a shared 8-core machine under load it took 6,713 s with three
-jobs, most of it in the ``cgfe1`` (5,787 s), ``srge`` (5,658 s) and
-``prefix`` (2,360 s) tasks at 8 bits. On 2 jobs ``make -j 2 formal-ci`` took
-556 seconds of wall-clock time and 620 process seconds on the current RTL
-under a load average of 17 to 22.
+full depth. On a shared 8-core machine under load it took 8,527 s with three
+jobs, 1,965 s of them held, and by process time most of it went to the
+``cgfe1`` (2,571 s), ``srge`` (2,510 s) and ``prefix`` (1,079 s) tasks at 8
+bits. The times in the table above are process seconds of that run. On two
+idle cores ``make -j 2 formal-ci`` took 199 seconds of wall-clock time in the
+CI run of the README.
 
 Every harness property is also a concurrent assertion of the same expression,
 and the Verilator tests ``expansion`` and ``ordering`` compile

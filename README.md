@@ -313,10 +313,11 @@ and time):
 | Range encoder output of every mode, every input, at 16, 8 and 4 bits | proven | `make formal-ci` |
 
 `make formal` ran every one of its 24 tasks on the current RTL, and every
-task passed. It took 6,713 s with three jobs at low priority on a shared
-8-core machine. The longest tasks were the 8-bit expansion proofs of CGFE at
-chunk 1 (5,787 s), SRGE (5,658 s) and prefix (2,360 s), then the atomicity
-task (1,868 s) and the order task (1,345 s).
+task passed. It took 8,527 s with three jobs at low priority on a shared
+8-core machine, 1,965 s of them held while the CI run above had the machine.
+By process time the longest tasks were the 8-bit expansion proofs of CGFE at
+chunk 1 (2,571 s), SRGE (2,510 s) and prefix (1,079 s), then the atomicity
+task (710 s) and the order task (497 s).
 
 `make synth` maps the design to ASAP7 hierarchically. Every module above
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
@@ -652,9 +653,9 @@ Each line gives the issue and its reason.
   so those checks are compiled out of Verilator builds, and they take effect
   only in a four-state simulator (the gate-level run in Icarus).
 - CI runs `make formal-ci`, which leaves out the chunk-1 and chunk-2
-  expansion modes at 8 bits (prefix 2,360 s, SRGE 5,658 s, CGFE at chunk 1
-  5,787 s, DIRPE and CGFE at chunk 2 50 s and 463 s in `make formal` on a
-  loaded machine) and proves those modes in
+  expansion modes at 8 bits (prefix 1,079 s, SRGE 2,510 s, CGFE at chunk 1
+  2,571 s, DIRPE and CGFE at chunk 2 52 s and 169 s of process time in
+  `make formal`) and proves those modes in
   CI only at 4-bit fields. At 8 bits they run in `make formal`, and in CI
   `make test-rule_expander_w8` simulates every 8-bit range of every mode.
 - A second renaming of names and comments, in the update engine, command
@@ -698,7 +699,7 @@ Each line gives the issue and its reason.
   field 0 with the emission port always ready and every header accepted.
   Larger tables, several fields, backpressure and refusals are covered by
   simulation only.
-- The atomicity task (`make formal-ordering-atomic`, 1,868 s in
+- The atomicity task (`make formal-ordering-atomic`, 710 s of process time in
   `make formal`) runs outside CI,
   because every property it checks also follows from the exact result that
   the reference task checks in CI, there to depth 24. That was concluded by
