@@ -498,8 +498,8 @@ then needs hold buffers only for the skew of the tree, not for its whole
 insertion delay. With it, CTS found no hold violation in the key builder, the
 expander buffer and the reduced resolver, where it had inserted 7,085 hold
 buffers in the key builder and 28,764 in the resolver before, and the write
-stage's hold repair, on its earlier die of 76 macros, converged at 7,035 buffers where it had been stopped at
-31,000 without converging. The routed SDC of each run keeps the reference, so
+stage's hold repair, on its earlier die of 76 macros, converged at 7,035
+buffers where it had been stopped at 31,000 without converging. The routed SDC of each run keeps the reference, so
 `syn/pnr_corners.tcl` times the ports the same way.
 
 Pins go on M4 and M6 at the left and right edges and on M5 and M7 at the top
