@@ -9,10 +9,10 @@ expander turns each rule's ranges into the matching ternary entries. Rules are
 inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
-This is not release 1.0. Every feature of the specification is in and no data
-corruption or hang is known, but two units (the update engine's reduced
-rule map and write stage) have no layout of the current RTL yet, so
-`make pnr` has not passed on every unit (see the known issues).
+This is not release 1.0. Every feature of the specification is in, no data
+corruption or hang is known and every unit of `make pnr` passes, but
+`make synth` and `make gls` have not been rerun on the release RTL (see the
+known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
@@ -516,8 +516,8 @@ against the global-route estimate, and clock clusters of 10 sinks within
 20 um, which cut the flop skew of the action fetch from 234 ps to 136 ps.
 The write stage places its 20 mirror macros in two rows of five columns, each
 column holding the four macros of one 39-bit slice of the mirror word as two
-facing pairs, on a die of 269 by 370 um, and uses the same clock clusters as
-the other RAM units.
+facing pairs 2.4 um apart, on a die of 269 by 373 um, and uses the same clock
+clusters as the other RAM units.
 The rule map is placed at 25% utilization and a density of 0.40, because at
 the common 40% its multiplexers used 42% of the global-route resources and
 detailed routing had 15,857 violations after its first pass. At 25% detailed
@@ -552,7 +552,7 @@ flow itself. Layouts of earlier RTL are not kept.
 | `ila_update_engine_space` | submodule | 5,157 | 607 | +855.4 | +38.0 | +1,370.7 | +38.8 | 0 | 11 min, 4 threads | pass |
 | `ila_update_engine_links` | submodule, 8 RAM macros | 11,133 | 27,685 with the macros | +831.7 | +77.6 | +1,237.2 | +26.9 | 0 | 28 min, 4 threads | pass |
 | `ila_update_engine_map` | submodule, `ILA_LAYOUT_TABLE` | 27,639 | 3,251 | +488.5 | +61.1 | +1,104.0 | +38.1 | 0 | 100 min, 4 threads | pass |
-| `ila_update_engine_write_stage` | submodule, `ILA_LAYOUT_TABLE`, 76 RAM macros | – | – | – | – | – | – | – | – | no layout yet |
+| `ila_update_engine_write_stage` | submodule, `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 43,458 | 71,308 with the macros | +583.5 | +65.6 | +1,131.6 | +22.0 | 0 | 58 min, 4 threads | pass |
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -590,35 +590,23 @@ Each line gives the issue and its reason.
   (250 ps, 40 ps slew), because the reset net is buffered only in placement.
   Paths from the reset into logic (the ready outputs and the counters) are
   checked for real only after placement.
-- `make pnr` does not pass on every unit yet, so this is not release 1.0.
-  The update engine's rule map and write stage, both at the reduced size of
-  `ILA_LAYOUT_TABLE`, have no layout of the current RTL. Neither has failed a
-  layout, and every layout of the current RTL so far has passed at its first
-  attempt. Their runs have been stopped or not made, because at most two
-  layouts run at once on the 24 GB machine used, the longest units take about
-  160 minutes and the reduced resolver's router reached 12 GB. The rule
-  map's first run, at
-  the common 40% utilization, had 15,857 violations after the first pass of
-  detailed routing and was stopped to keep memory for the resolver. Its rerun
-  on the larger die of its own floorplan file was stopped for the same reason
-  halfway through the first pass of detailed routing.
-  The write stage's die (993 by 370 um) is over four times the action
-  fetch's, whose router peaked at 11.2 GB, so it will likely need the machine
-  to itself. `make synth` and `make gls` have not been rerun since the
-  layout-only define `ILA_LAYOUT_NARROW_KEY` was added to `ila_pkg`, whose
-  default branch is unchanged.
-- The write stage has been taken only up to global routing on the current
-  RTL, by the flow's own `cts` and `grt` targets on one thread with the
-  settings of `make pnr-ila_update_engine_write_stage`. With the earlier
-  clusters of 10 sinks within 20 um, a leaf cluster in the top strip hung on
-  a wire of about 330 um from its branch, and the flop clocks spread over
-  433 ps at the BC corner. With automatic clusters CTS still reports 381 ps
-  of setup skew, so hold repair inserts 29,784 buffers. Global routing of
-  the earlier tree (76,286 nets, 33,368 of them hold buffers) found no
-  overflow on any layer, with M3 the fullest at 17%, and pin access alone
-  took 48 minutes on one thread. That step was stopped for machine memory in
-  its repair after routing, so it has no timing after global routing.
-  Detailed routing has not been run on this floorplan.
+- `make synth` and `make gls` have not been rerun on the release RTL, so this
+  is not release 1.0. Since their last run the RTL changed only in the start
+  of the mover and of the planner, which Yosys equivalence proves equal to the
+  earlier RTL module by module, and in the layout-only define
+  `ILA_LAYOUT_NARROW_KEY`, whose default branch is unchanged. The full-top
+  synthesis is not run beside a layout on the 24 GB machine used, and the
+  layouts above held that machine.
+- The write stage's first layout, with its two macro rows touching, kept ten
+  M4 spacing violations from the 7th to the 34th pass of detailed routing,
+  each between the lowest read pin of an upper macro and the top edge of the
+  macro below, and was stopped there as failed after 102 minutes (router peak
+  10.5 GB). CTS had inserted 6,544 hold buffers and global routing 1,387 more.
+  The second, with the rows 2.4 um apart, passes (router peak 10.1 GB,
+  6,863 hold buffers at CTS and 1,342 after global routing). Its layout has
+  the four-word key, so the mover's data path is 205 bits wide there against
+  717 in the product, and the wiring and select load of the full mirror's 19
+  columns are not measured.
 - The layout of the action fetch (16 RAM macros in one row of eight part
   pairs on a 422 by 200 um die) passes BC hold by only 4.2 ps. Hold repair
   inserted 6,541 buffers (`make pnr-ila_action_fetch`) against the 50 ps margin
