@@ -525,10 +525,9 @@ routing had 14,315 violations after its first pass, 3,244 after its third and
 none after its stubborn-tile passes, with a router peak of 13.0 GB.
 
 Every figure in the table below is from a layout of the current RTL, with
-the port delays referenced to the clock tree, measured by `make pnr-<unit>`.
-A unit without figures has no layout of the current RTL yet (see the known
-issues). Cells and area
-are those after routing, with buffers, tap and tie cells but without fillers.
+the port delays referenced to the clock tree, measured by `make pnr-<unit>`,
+and every unit passes. Cells and area are those after routing, with buffers,
+tap and tie cells but without fillers.
 Run times are on two to four threads of a shared 8-core machine, most of the
 time loaded by simulations and other layouts, so they say little about the
 flow itself. Layouts of earlier RTL are not kept.
