@@ -596,6 +596,10 @@ Each line gives the issue and its reason.
   `ILA_LAYOUT_NARROW_KEY`, whose default branch is unchanged. The full-top
   synthesis is not run beside a layout on the 24 GB machine used, and the
   layouts above held that machine.
+- The last reading of the specification, design description, test plan and
+  review table against the RTL found no disagreement with the RTL, but it only
+  sampled `ila_rule_expander_gen` (its first 200 of 532 lines) and the test
+  plan's statements about the internals of the testbenches.
 - The write stage's first layout, with its two macro rows touching, kept ten
   M4 spacing violations from the 7th to the 34th pass of detailed routing,
   each between the lowest read pin of an upper macro and the top edge of the
