@@ -8,7 +8,7 @@ PNR_UNITS ?= ila_key_builder ila_search_arbiter ila_match_resolver ila_action_fe
 	ila_result_queue ila_cmd_if ila_reg_block ila_rule_expander_gen ila_rule_expander_buffer \
 	ila_rule_expander_emit ila_update_engine_map ila_update_engine_write_stage \
 	ila_update_engine_plan_stage ila_update_engine_order ila_update_engine_space ila_update_engine_links \
-	ila_commit_convert ila_write_slots
+	ila_commit_convert ila_write_slots ila_write_delay ila_action_delay ila_reset_sync
 
 # quarter-depth banks of ILA_LAYOUT_TABLE, for units past about 40,000 cells
 PNR_REDUCED_UNITS := ila_match_resolver ila_update_engine_map
@@ -17,17 +17,29 @@ PNR_REDUCED_UNITS := ila_match_resolver ila_update_engine_map
 # quarter-depth banks would hardly shrink
 PNR_NARROW_KEY_UNITS := ila_write_slots ila_update_engine_write_stage
 
+# The top's own flops, the slot-marker chains and the reset synchronizer, are laid out as
+# units of their own, so that their hold is checked against the same budgets. The two chains
+# are ila_delay at the width of the slot marker (the set bit and eight bank bits) and at the
+# depths KEY_STAGES and ACTION_STAGES of ila_pkg.
+pnr_module = $(or $(pnr_module_$(1)),$(1))
+pnr_module_ila_write_delay := ila_delay
+pnr_module_ila_action_delay := ila_delay
+pnr_params_ila_write_delay := Width 9 Depth 3
+pnr_params_ila_action_delay := Width 9 Depth 7
+
 pnr_defines = $(strip $(if $(filter $(1),$(PNR_REDUCED_UNITS)),-D ILA_LAYOUT_TABLE) \
 	$(if $(filter $(1),$(PNR_NARROW_KEY_UNITS)),-D ILA_LAYOUT_NARROW_KEY))
+
+pnr_args = WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_module,$(1)) DESIGN_NICKNAME=$(1) \
+	NUM_CORES=$(PNR_THREADS) VERILOG_DEFINES="$(call pnr_defines,$(1))" \
+	VERILOG_TOP_PARAMS="$(pnr_params_$(1))"
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	TMPDIR=/tmp $(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) \
-		VERILOG_DEFINES="$(call pnr_defines,$*)" finish
-	$(ORFS_MAKE) WORK_HOME=$(PNR_DIR)/$* DESIGN_NAME=$* NUM_CORES=$(PNR_THREADS) \
-		VERILOG_DEFINES="$(call pnr_defines,$*)" run \
+	TMPDIR=/tmp $(ORFS_MAKE) $(call pnr_args,$*) finish
+	$(ORFS_MAKE) $(call pnr_args,$*) run \
 		RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
 	$(PYTHON) syn/pnr_check.py $(PNR_DIR)/$* $*

@@ -13,19 +13,26 @@
 set ::ila_budget_file [file join [file dirname [file normalize [info script]]] constraints.sdc]
 
 proc ila_reference_port_delays {} {
-  # the budgets, read from the one place that sets them
-  set budgets [interp create]
+  # the budget procedure, taken from the one place that defines it
   set handle [open $::ila_budget_file r]
-  foreach line [split [read $handle] "\n"] {
-    if {[regexp {^set (clk_period|input_max|input_min|output_max|output_min) } $line]} {
-      $budgets eval $line
-    }
-  }
+  set text [read $handle]
   close $handle
-  foreach name {input_max input_min output_max output_min} {
-    set $name [$budgets eval [list set $name]]
+  set command ""
+  set found 0
+  foreach line [split $text "\n"] {
+    append command $line "\n"
+    if {![info complete $command]} {
+      continue
+    }
+    if {[regexp {^\s*proc\s+ila_port_delays\s} $command]} {
+      uplevel #0 $command
+      set found 1
+    }
+    set command ""
   }
-  interp delete $budgets
+  if {!$found} {
+    error "ila_reference_port_delays: no ila_port_delays in $::ila_budget_file"
+  }
 
   set reference ""
   set earliest 0.0
@@ -42,12 +49,7 @@ proc ila_reference_port_delays {} {
   if {$reference eq ""} {
     error "ila_reference_port_delays: the unit has no flop"
   }
-  set inputs [all_inputs -no_clocks]
-  set outputs [all_outputs]
-  set_input_delay -max $input_max -clock core_clock -reference_pin $reference $inputs
-  set_input_delay -min $input_min -clock core_clock -reference_pin $reference $inputs
-  set_output_delay -max $output_max -clock core_clock -reference_pin $reference $outputs
-  set_output_delay -min $output_min -clock core_clock -reference_pin $reference $outputs
+  ila_port_delays -reference_pin $reference
   puts [format "port delays referenced to %s, earliest clock arrival %.1f ps" \
     [get_full_name $reference] $earliest]
 }
