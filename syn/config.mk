@@ -41,6 +41,10 @@ export MACRO_PLACE_HALO = 2 2
 # cells, more than one layer pair holds at the default pin spacing, so pins use two pairs.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+# Detailed routing moves hold slack by a few picoseconds against the global-route estimate that
+# the last repair sees (0.3 ps short on a registered output of the marker chain), so hold is
+# repaired to 10 ps. The RAM units raise this in their floorplan files.
+export HOLD_SLACK_MARGIN = 10
 export PRE_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
 
