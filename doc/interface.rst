@@ -849,7 +849,8 @@ the ADDRESS bit of ``ERROR``.
 
 When a read and a write of one register are taken in the same cycle, the read
 returns the value from before the write. A read of a profile register returns
-the settings in effect, which are the old ones while a write to it waits. A
+the settings in effect, which are the old ones while a write to it waits and
+in the cycle in which it takes effect. A
 counter read returns the count at the end of the cycle before the read was
 taken. A read of ``STATUS`` shows in bits 3 to 0 the commands in progress in
 the cycle in which the read is taken, a header transferred in that cycle
@@ -884,14 +885,20 @@ Register map
      - RO
      - 0
      - [3:0] a command is in progress for profile 3 to 0, [4] a profile write
-       is waiting to take effect, [29:16] entries occupied by committed rules
+       is waiting to take effect, [29:16] entries occupied by committed rules.
+       Bit 4 reads 0 in the cycle in which a profile write is taken and 1
+       from the next cycle up to and including the cycle in which the write
+       takes effect.
    * - 0x00C
      - ``ERROR``
      - W1C
      - 0
      - [0] PROFILE, set when a profile write is refused. [1] ADDRESS, set by
        an access to an unmapped address or a write to a read-only register.
-       An error in the cycle of a clear of its bit leaves the bit set.
+       A bit is set at the end of the cycle in which the access is taken, or
+       in which a refused profile write takes effect, so a read taken in the
+       next cycle shows it. An error in the cycle of a clear of its bit
+       leaves the bit set.
    * - 0x010
      - ``WORST0``
      - RO
@@ -982,7 +989,7 @@ therefore takes effect in the first cycle after *t* that is more than eight
 cycles after the acceptance of the last commit change, which is no earlier
 than cycle *t* + 1 and no later than cycle *t* + 9. Its response is offered in
 the cycle after it takes effect, so between 2 and 10 cycles after the write is
-taken. ``STATUS`` bit 4 is high while a write waits.
+taken. ``STATUS`` bit 4 shows the wait (`Register map`_).
 
 A lookup accepted in or after the cycle in which a write takes effect is built
 and searched with the new settings, and a lookup accepted before it with the

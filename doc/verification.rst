@@ -589,9 +589,10 @@ in the cycle in which ``STATUS`` counts it as made.
        last write taken in or before its cycle, or with no write taken since
        reset
 
-Bit 4 may show the cycle of the read or the cycle before it, and a write may
-count as waiting in the cycle it is taken and in the cycle it takes effect, so
-the reads next to those cycles are not checked. A write is held to a later
+The checks leave out the reads taken in the cycle of a write and the cycle
+after it, and from the cycle before its response to the cycle after it, so
+bit 4 is not checked at the two ends of a wait (Register map in the interface
+specification). A write is held to a later
 bound when *r*\ :sub:`1` + 10 lies after *t* + 2. Only inserts and deletes
 change the occupied count, so the bound is reached most often under the
 back-to-back deletes of ``profile_wait``. A run under ``+status_poll`` fails
@@ -983,8 +984,7 @@ These requirements have no check, or are checked only in part:
   checked by ``reg_block``.
 * A profile register read while a write to it waits is checked only against
   the register model of ``reg_block``. ``STATUS`` bit 4 is checked at the top
-  only in the reads that lie clear of the cycle a write is taken and the
-  cycle it takes effect.
+  only in the reads that lie clear of the two ends of a wait.
 * At the top, the earliest response of a profile write is checked only where
   ``STATUS`` reads show a change of the occupied count, which moves do not
   make. The latest response is checked against the bound of 10 cycles alone,
