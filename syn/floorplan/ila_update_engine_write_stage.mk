@@ -18,11 +18,10 @@ export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-345 -exclude right:0-
 # Most flops sit in the channels between the macros, as in the action fetch and the neighbour
 # links, where clusters of 10 sinks within 20 um cut the skew. On the earlier die, 993 um wide,
 # the same clusters left a leaf cluster of the top strip on a wire of about 330 um and a hold
-# violation that repair could not close. This die has not been through CTS with either setting.
+# violation that repair could not close.
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time, and routing moves
-# the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack. The
-# margin was measured on the action fetch and the neighbour links, not on this floorplan.
+# the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack.
 export HOLD_SLACK_MARGIN = 50
