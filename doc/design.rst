@@ -135,11 +135,11 @@ The rule expander takes one parsed command at a time with the profile snapshot
 that the command interface took at its header. For an insert it runs a
 counting pass per enabled range field, in which a stack machine of depth
 W/c runs the reflected case table (SRGE and CGFE) or the unreflected split
-(prefix and DIRPE) and writes one string per cycle as one interval per chunk.
-The entry count is the product of the field counts, and the budget check uses
-it before anything reaches the update engine. The emitting pass walks the
-cross product, expands each interval to its fence bits and overlays them on
-the key words that the profile places them in.
+(prefix and DIRPE) and writes at most one string a cycle, as one interval
+per chunk. The entry count is the product of the field counts, and the budget
+check uses it before anything reaches the update engine. The emitting pass
+walks the cross product, expands each interval to its fence bits and overlays
+them on the key words that the profile places them in.
 
 The strings go to one of two buffer banks, and the rule's pattern, placement
 and field counts are kept beside them. An insert takes a free bank when its
@@ -181,12 +181,12 @@ disturbed. Reset empties both banks, the queue and the header slot.
 A rule alone reaches its last entry 4 cycles plus its counting pass plus one
 cycle per entry after its command is taken. The counting pass runs the fields
 one after another at about two cycles per level visited in the recursion. In
-``make test-rule_expander`` the longest single field counts for 97 cycles
-(prefix) and the longest rule for 166 cycles, so a rule of three such fields
-would count for about 300 cycles. With one write slot in 16 cycles, the count
-is hidden behind the writes of the previous rule when that rule takes about
-ten slots or more with its moves, which is about the average insert of the
-churn workload.
+``make test-rule_expander`` the longest rule with one enabled field counts for
+97 cycles (prefix) and the longest rule for 166 cycles, so a rule of three
+such fields would count for about 300 cycles. With one write slot in 16
+cycles, the count is hidden behind the writes of the previous rule when that
+rule takes about ten slots or more with its moves, which is about the average
+insert of the churn workload.
 
 Update engine
 -------------

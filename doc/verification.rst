@@ -79,9 +79,13 @@ Tests
        stalls, queue flags
    * - ``test-rule_expander``
      - Random 16-bit rules in all modes, the cross product, statuses,
-       discard and back-to-back rules under backpressure, against the model
+       discard and back-to-back rules under backpressure, against the
+       strings of ``dv/unit/rule_expander/expander_vectors.py``, the
+       testbench's own Python implementation of the case tables, which
+       shares no code with the model
    * - ``test-rule_expander_w8``, ``test-rule_expander_w4``
-     - Every range at 8 and 4 bits in all seven modes against the model
+     - Every range at 8 and 4 bits in all seven modes against the strings of
+       ``expander_vectors.py``
    * - ``test-update_engine``
      - Placement, move chains in both directions, chains to region edges,
        refusals, the placement policy and the overlap cases, against a
@@ -130,8 +134,9 @@ Tests
        lookup windows, the result port held up to the limit of 15 lookups,
        commands with lookups on the rules they change, reset in traffic
 
-The top-level cases are listed below. Each is run with its own testbench
-seed. The testbench adds random gaps and backpressure except under
+The top-level cases are listed below. Each case sets its fixed testbench
+seed in a make variable of its own, and three pairs of cases use the same
+value. The testbench adds random gaps and backpressure except under
 ``+always_ready``, which holds every ready high and leaves out the gaps. The
 measured churn seeds, ``stall``, ``region_isolation``, ``intake_beats`` and
 the overlap, hazard and slot cases run that way, except where their entry below names random
@@ -205,13 +210,14 @@ records of their case file.
        field, the upper half of the action beat, every unknown opcode as one
        and as seven beats, refusals returning the header's profile and rule
    * - ``registers``
-     - Every offset of the map read, every read-only and unmapped offset
-       written, every profile register of every profile written with random
-       data, strobes and low address bits, ``ERROR`` cleared bit by bit, a
-       read and a write taken in one cycle, ``STATUS`` and a refused profile
-       write while completions are held, ``STATUS`` read from two cycles
-       before to two cycles after an insert header, and the counters read
-       while lookups and commands flow
+     - Every offset of the map read, every read-only offset and every
+       unmapped offset below the profile registers written and a few
+       unmapped offsets above them, every profile register of every profile
+       written with random data, strobes and low address bits, ``ERROR``
+       cleared bit by bit, a read and a write taken in one cycle, ``STATUS``
+       and a refused profile write while completions are held, ``STATUS``
+       read from two cycles before to two cycles after an insert header, and
+       the counters read while lookups and commands flow
    * - ``stall_update``
      - Result-port stalls of 20, 150 and 2,500 cycles with 15 lookups
        outstanding while an insert moves up to 56 blocks and a delete runs.
@@ -259,8 +265,8 @@ records of their case file.
      - Move chains of four profiles interleaved, with the completion port held
        and the result port stalled
    * - ``hazard_move_every_cycle``
-     - Lookups on a rule in every cycle of its move, up and down, by distances
-       around the 60 entries of one move step
+     - Lookups on a rule in every cycle of its move, up and down, by 1, 2,
+       30, 59, 60 and 61 entries, around the block's own size of 60 entries
    * - ``hazard_chain_order``
      - Seven move chains in each of three regions, of one, two and five
        banks, each region packed but for the chain's site at its top: three,
@@ -281,8 +287,9 @@ records of their case file.
      - Reset at 26 points across a move chain and the commands behind it,
        some with completions held and some inside a result stall
    * - ``hazard_soak_s1`` to ``_s3``
-     - A seeded mix of all the hazards above with FORMAT, RULE, RANGE and
-       PROFILE refusals, the second with random ready and gaps
+     - A seeded mix of the command hazards above, without resets, with
+       FORMAT, RULE, RANGE and PROFILE refusals (PROFILE only in the first
+       two), the second with random ready and gaps
    * - ``profile_wait``
      - 400 deletes of one profile sent back to back while 300 writes to the
        registers of the other three profiles, applied and refused, and
@@ -295,7 +302,7 @@ records of their case file.
        number, one of 2\ *b* at its last, one of *b* + 1, a rule that moves its
        neighbour by exactly *b* entries, and another of 2\ *b*.
    * - ``slot_block_move``
-     - A block of 60 entries at the top of regions of three and five banks,
+     - A block of 60 entries near the top of regions of three and five banks,
        moved up and then down by 1, *b* - 1, *b*, *b* + 1, 59, 60, 61 and
        2\ *b* + 1 entries under lookups aimed at it, with a result-port stall
        of 400 cycles in one turn
@@ -322,9 +329,9 @@ records of their case file.
        refused FULL after it, and the rule again at the region's first number
    * - ``slot_spacing``
      - Rules of 900, 870, 841 and 900 entries in eight banks, each entry
-       looked up while it is written, then each rule deleted under the same
-       lookups. At least 437 write slots must follow the one before by exactly
-       16 cycles.
+       looked up while it is written, then each rule deleted under every
+       third of those lookups. At least 437 write slots must follow the one
+       before by exactly 16 cycles.
    * - ``slot_geometry``
      - Every region of one to eight banks from every first bank, 36 in all,
        with the banks on either side given to two other profiles. In each
@@ -663,7 +670,8 @@ Block requirements
        brute-force cover of every 8-bit range. The lookup-side code of every
        mode against a reference encoder at every 8-bit value and at 16-bit
        corners. The strings emitted for every range at 8 and 4 bits in all
-       seven modes against the model, and random 16-bit rules.
+       seven modes, and for random 16-bit rules, against the testbench's own
+       Python implementation of the case tables.
    * - Encoding chosen at run time, four profiles, a mode per range field
      - ``key_builder``, ``ranges``, ``fields``, ``edges``
      - Each mode in each profile, each mode on each of the three field
@@ -872,7 +880,9 @@ Interface specification
    * - Range expansion, both case tables and the partial encodings
      - ``rule_expander_w8``, ``rule_expander_w4``, ``rule_expander``,
        ``model``
-     - Every row, at each chunk size, against the model
+     - Every row, at each chunk size, the hardware against the testbench's
+       own Python implementation of the case tables and the model in its own
+       tests
    * - SRGE in its own terms
      - ``model``
      - The strings of SRGE's own recursion equal those of CGFE at chunk 1
@@ -1641,7 +1651,7 @@ inside a chain, ``f210`` survived ``hazard_gap_sides`` and also passed
 (cycle 33,863), ``hazard_full_pair``, ``exact_fill`` and
 ``slot_backpressure`` fail as well, each in a run by hand, and ``stress``
 still passes. ``hazard_chain_order`` was written for the order of a chain
-from the specification, and twelve of its 21 chains move blocks on both sides
+from the specification, and fifteen of its 21 chains move blocks on both sides
 of the gap, where ``hazard_gap_sides`` has one.
 
 One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
