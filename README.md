@@ -596,20 +596,13 @@ Each line gives the issue and its reason.
   `ILA_LAYOUT_NARROW_KEY`, whose default branch is unchanged. The full-top
   synthesis is not run beside a layout on the 24 GB machine used, and the
   layouts above held that machine.
-- The last reading of the specification, design description, test plan and
-  review table against the RTL found no disagreement with the RTL. Since then
-  `ila_rule_expander_gen` has been read in full (532 lines), with its package
-  and the parts of `ila_rule_expander` that drive it, against the rule
-  expansion sections of the specification and the rule expander of the design
-  description, and it implements every case as specified. The test plan's
-  statements about the top-level testbench, the case generators, the cover
-  points, the planted faults, the seeds and the watchdogs were read against
-  `dv/` and `flow/`, and the disagreements found were corrected in the
-  documents. The rows of the unit testbenches were checked against each
-  testbench's named checks and constants only, not line by line, the formal
-  section was not read against its harnesses, and the figures of earlier runs
-  (the stress counts, the cycles of the planted faults, the coverage table and
-  the proof times) were not reproduced.
+- The specification, design description, test plan and review table were
+  read against the RTL, `ila_rule_expander_gen` in full, and no disagreement
+  with the RTL was found. The test plan's rows for the unit testbenches were
+  checked against each testbench's named checks and constants only, not line
+  by line, its formal section was not read against the harnesses, and the
+  figures of earlier runs (the stress counts, the cycles of the planted
+  faults, the coverage table and the proof times) were not reproduced.
 - The write stage's first layout, with its two macro rows touching, kept ten
   M4 spacing violations from the 7th to the 34th pass of detailed routing,
   each between the lowest read pin of an upper macro and the top edge of the
