@@ -181,9 +181,9 @@ disturbed. Reset empties both banks, the queue and the header slot.
 A rule alone reaches its last entry 4 cycles plus its counting pass plus one
 cycle per entry after its command is taken. The counting pass runs the fields
 one after another at about two cycles per level visited in the recursion. In
-``make test-rule_expander`` the longest single field counts for 97 cycles
-(prefix) and the longest rule for 166 cycles, so a rule of three such fields
-would count for about 300 cycles. With one write slot in 16 cycles, the count
+``make test-rule_expander`` the longest pass of a rule with one enabled field
+takes 97 cycles (prefix), and the longest rule 166 cycles. The worst case is
+derived in `Command latency`_. With one write slot in 16 cycles, the count
 is hidden behind the writes of the previous rule when that rule takes about
 ten slots or more with its moves, which is about the average insert of the
 churn workload.
@@ -348,6 +348,122 @@ commit change held by the wait cannot also keep the write waiting. Profile
 writes sent back to back leave the commit stream open in two cycles of every
 eleven at the least, because a new write is taken no earlier than the second
 cycle after the previous one takes effect.
+
+Command latency
+~~~~~~~~~~~~~~~
+
+The limits on intake pauses and completions in "Profile snapshot and intake"
+of the interface specification add up the worst cases of the steps below,
+which follow from the state machines and counters. The completion limit starts
+at the transfer of the previous completion. By then every earlier command has
+made its commit change, both rule buffers are free, the header slot, the order
+queue and both completion FIFOs are empty, and no earlier command holds a
+stage.
+
+The walk in ``ila_rule_expander_gen`` spends two cycles on each node of the
+recursion (classify and plan), two more when a partial node is retyped, and
+one action cycle on each leaf or second child left waiting at its level. A
+field takes its walk plus three cycles for the start state and the finish and
+done registers, and a disabled field takes one cycle. Counting this over every
+16-bit range of each mode gives the worst cases below. A prefix range such as
+[1, 65534] splits at the top into two chains of 15 levels, in which each level
+but the last costs a node and an action cycle, so its walk is
+2 + 1 + 2 × (14 × 3 + 2) = 91 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Worst range
+     - Cycles per field
+   * - Prefix
+     - [1, 65534]
+     - 94
+   * - SRGE, CGFE chunk 1
+     - [8193, 40958]
+     - 93
+   * - DIRPE chunk 2
+     - [1, 65534]
+     - 47
+   * - CGFE chunk 2
+     - [1, 54612]
+     - 49
+   * - DIRPE chunk 4
+     - [1, 65534]
+     - 23
+   * - CGFE chunk 4
+     - [1, 61712]
+     - 25
+
+Three prefix fields count for 282 cycles. The cycle that takes the command,
+the budget check and the hand-off to the header slot add one cycle each, so
+the expander is ready for the next command 285 cycles after it takes one. A
+delete or a command refused at intake is handed on after two cycles. During a
+pause after the last beat of command *n*, the expander holds command *n* - 1.
+Besides *n* - 1 itself, only inserts before it can hold the rule buffers, and
+only the header of *n* - 2 can fill the header slot. All of them have left
+once the completion of *n* - 2 has been transferred, which bounds the pause.
+
+An insert collects the steps below on its way to the completion port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Step
+     - Cycles
+     - Source
+   * - Take by the expander
+     - 1
+     - ``ila_cmd_if`` offers the command in the cycle after its last beat
+   * - Count and hand-off
+     - 285
+     - As above
+   * - Plan stage up to the planner
+     - 12
+     - Two present-map searches of up to four cycles, for the rule with its
+       next neighbour and for the previous rule, the read of the previous
+       block and the FULL check
+   * - Planner
+     - 14 plus 3 per block read, or 2 for a rule that fits
+     - One rule-table and link read every three cycles. A walk reads the
+       blocks above the gap at most twice (the second pass of the upward
+       split) and those below once, so at most 6 cycles per rule of the
+       region
+   * - Hand-off to the write stage
+     - 2
+     - ``PS_HANDOFF`` and the order queue
+   * - First write slot
+     - 21, or 13 without moves
+     - Block read, six cycles to ``MOVE_LOCATE``, mirror reads of two cycles
+       plus one of stagger, and eight loads. Without moves, the links, the
+       bookkeeping and eight entry loads
+   * - Each further slot of a block or of the rule
+     - 16
+     - The next slot is loaded nine cycles after a grant, so the arbiter's
+       spacing decides
+   * - First slot of each further moved block
+     - 16 + 5, or 16 + 6 after the last block of the upper chain
+     - The commit change of the previous block, its set-up and the first
+       reads of the next block lie between the two slots
+   * - Commit change and completion
+     - 3
+     - The commit change one cycle after the last grant, then the order queue
+       and the two completion FIFOs
+
+The fixed steps add up to 338 cycles. The first slot and the first moved block
+are already counted at 16 and 6 by the slot and block terms, which leaves 316.
+A fitting rule reaches its completion 14 cycles inside that. Refusals and
+deletes finish well within the constant. A FULL refusal is offered 15 cycles
+after the expander offers its header, EXISTS after 7, NOT_FOUND after 8, a
+delete after 10 and a refusal by status after 3.
+
+A waiting profile write holds the commit ready low for at most nine cycles,
+and the next write is taken no earlier than the second cycle after the
+previous one takes effect, so each commit change waits at most nine cycles.
+Lookups and result-port stalls do not enter, because the arbiter grants a
+waiting slot as soon as the spacing has run out and takes a commit change in
+every cycle without a waiting profile write.
 
 Memories
 --------

@@ -685,8 +685,44 @@ and RULE are judged on these settings.
 ``cmd_tready_o`` is low for a header beat while four commands are in progress,
 so a completion port that is not ready stops command intake after four
 commands. Beats after the header of an accepted command are not held back by
-this rule. Intake also pauses while the previous command waits to be counted,
-and the cycles of these pauses are free.
+this rule.
+
+Intake also pauses after the last beat of a command while the rule expander
+still holds the command before it. The expander holds one command at a time and
+is ready for the next at most 285 cycles after taking one, apart from two
+waits. Before it counts an insert, it waits for one of two rule buffers, which
+an earlier insert holds until the update engine has taken its last entry. It
+hands a command on only after the update engine has taken the one before. If
+command *n* is the last one received, a pause therefore ends at most 285 cycles
+after the later of its first cycle and the transfer of the completion of
+command *n* - 2.
+
+A completion is offered at most the sum of the terms below after the later of
+the command's last beat and the transfer of the previous completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - Any command
+     - 316
+   * - Each rule of the command's profile present before the command
+     - 6
+   * - Each write slot of the command (`Write slots`_)
+     - 16
+   * - Each block that the command moves (`Insert placement`_)
+     - 6
+   * - Each commit change of the command that waits for a profile write
+       (`Profile changes`_)
+     - 9
+
+An insert makes one commit change for each block that it moves and one for
+its rule, and a delete makes one. An insert finds at most 8,191 other rules
+in its region, which limits its rule term to 49,146 cycles. The bound holds
+whatever the completion port does, since it starts only once the previous
+completion has left, and lookups never delay a write slot or a commit change.
+Within these limits the cycles of pauses and completions are free.
 
 Table and placement
 -------------------
