@@ -355,10 +355,10 @@ Command latency
 The limits on intake pauses and completions in "Profile snapshot and intake"
 of the interface specification add up the worst cases of the steps below,
 which follow from the state machines and counters. The completion limit starts
-at the transfer of the previous completion. By then every earlier command has
-made its commit change, both rule buffers are free, the header slot, the order
-queue and both completion FIFOs are empty, and no earlier command holds a
-stage.
+no earlier than the transfer of the previous completion. By then every earlier
+command has made its commit change, and no earlier command holds a rule
+buffer, the header slot, a stage, or a place in the order queue or in either
+completion FIFO.
 
 The walk in ``ila_rule_expander_gen`` spends two cycles on each node of the
 recursion (classify and plan), two more when a partial node is retyped, and
@@ -435,9 +435,11 @@ An insert collects the steps below on its way to the completion port.
      - ``PS_HANDOFF`` and the order queue
    * - First write slot
      - 21, or 13 without moves
-     - Block read, six cycles to ``MOVE_LOCATE``, mirror reads of two cycles
-       plus one of stagger, and eight loads. Without moves, the links, the
-       bookkeeping and eight entry loads
+     - The start cycle, the state that turns to the lower chain when no block
+       above the gap moves, the block read, six cycles to ``MOVE_LOCATE``, a
+       mirror read with two cycles of latency and one of stagger, and eight
+       loads. Without moves, the start cycle, the links, two cycles of
+       bookkeeping, the first entry and eight entry loads
    * - Each further slot of a block or of the rule
      - 16
      - The next slot is loaded nine cycles after a grant, so the arbiter's
