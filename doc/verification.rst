@@ -7,7 +7,8 @@ by proofs at reduced sizes. The Python transaction-level model in
 first-match semantics, placement in the interleaved order, the write slots of
 every command and the command and register behaviour. It writes the case
 files of the top-level tests, with every expected result, completion, register
-value and count of write slots, and the top-level testbench replays them on
+value and count of write slots and the terms of every command's completion
+limit, and the top-level testbench replays them on
 ``ila_top``, under random gaps and backpressure or with every ready held
 high. The hardest units also have testbenches of their own, whose expected
 values come from a reference model inside the testbench or from the Python
@@ -31,8 +32,9 @@ Tests
        bounds against SRGE and DIRPE, placement, statuses and the case
        generators. The interleaved order is checked against a walk of the
        priority order and the examples of the specification, result entries
-       in regions of every size, and the write slots, entry writes and split
-       costs of inserts counted in slots. A replay of random inserts and
+       in regions of every size, the write slots, entry writes and split
+       costs of inserts counted in slots, and the terms of the completion
+       limit of inserts, deletes and refusals. A replay of random inserts and
        deletes in regions of one, two and three banks works out every split,
        displacement, move order and copied entry from the specification text
        without the model's placement code, and compares the table and the
@@ -399,6 +401,8 @@ interface specification fixes at the ports:
   with the results before it,
 * no header taken while four commands are in progress, and every completion
   compared in full in command order,
+* every completion offered and every intake pause ended within the limits of
+  the command path (`Command latency at the top`_),
 * write and read requests taken exactly when the register rules allow, read
   responses in the next cycle, write responses in the next cycle outside
   the profile registers, and 2 to 10 cycles after the write for a profile
@@ -640,6 +644,166 @@ so every write is answered two cycles after it is taken, which the window of
 ``slot_profile_writes`` failed on the earliest-response check in cycle 25,561,
 on a write taken in cycle 25,559 after reads in cycles 25,554 and 25,556 had
 shown a commit change.
+
+Command latency at the top
+--------------------------
+
+The interface specification bounds the latency of every completion and the
+length of every intake pause between commands. The model writes a ``terms``
+record after the completion of each command in the case file. It gives the
+rules of the command's profile present before the command, the command's
+write slots, the blocks that it moves and its commit changes. An insert
+completed with OK makes one commit change for each moved block and one for
+its rule, a delete completed with OK makes one, and a refused command makes
+none. A case file with a command that has no ``terms`` record is refused. The
+top-level testbench checks both limits in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Completion
+     - The completion must be first offered no later than its limit after
+       the later of the transfer of the command's last beat and the transfer
+       of the previous completion since reset. The limit is 316 cycles, plus
+       6 for each rule present before the command, 16 for each write slot, 6
+       for each moved block and 9 for each commit change when a profile
+       write was taken and not yet answered in any cycle from that start to
+       the offer. A completion that is still not offered when the limit with
+       every commit change waiting is reached fails in that cycle, so a hung
+       command is caught long before the transfer watchdog.
+   * - Intake pause
+     - A pause is a run of cycles in which a header is offered and not taken
+       while fewer than four commands are in progress. A header held with
+       four commands in progress is held by the limit of commands in
+       progress, and such a cycle belongs to no pause. When the last command
+       taken since reset is command *n*, the header must be taken no later
+       than 285 cycles after the later of the first cycle of the pause and
+       the transfer of completion *n* - 2, or after the first cycle alone
+       when *n* is 1 or 2. The pause has no bound until completion *n* - 2
+       is transferred, and a pause that ends before that transfer is
+       counted apart.
+
+A pause is taken to end with the transfer of its header. Every case prints
+the largest completion latency and the largest bounded pause as a fraction
+of their limits. The largest fractions of the cases below were measured by
+``make test-top_<case>`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Completions, with a profile write waiting
+     - Largest completion latency, cycles of the limit
+     - Pauses bounded, ended before their bound
+     - Largest pause, of 285 cycles
+   * - ``back2back``
+     - 102, 0
+     - 0.885, 1,688 of 1,908
+     - 7, 78
+     - 0.323, 92
+   * - ``write_offset``
+     - 47, 0
+     - 0.298, 118 of 396
+     - 0, 0
+     - none
+   * - ``overlap_cplfull``
+     - 20, 0
+     - 0.768, 644 of 838
+     - 5, 3
+     - 0.530, 151
+   * - ``overlap_reset``
+     - 40, 0
+     - 0.967, 4,172 of 4,316
+     - 8, 14
+     - 0.554, 158
+   * - ``intake_beats``
+     - 15, 0
+     - 0.202, 72 of 356
+     - 3, 0
+     - 0.116, 33
+   * - ``hazard_profiles``
+     - 300, 0
+     - 0.913, 4,883 of 5,350
+     - 6, 272
+     - 0.484, 138
+   * - ``hazard_expander``
+     - 139, 0
+     - 0.913, 3,269 of 3,582
+     - 73, 41
+     - 0.877, 250
+   * - ``profile_wait``
+     - 1,079, 502
+     - 0.378, 159 of 421
+     - 337, 261
+     - 0.144, 41
+   * - ``slot_profile_writes``
+     - 340, 37
+     - 0.820, 7,254 of 8,849
+     - 14, 274
+     - 0.456, 130
+   * - ``interleave``
+     - 53, 12
+     - 0.994, 16,599 of 16,700
+     - 3, 5
+     - 0.642, 183
+   * - ``reset_packet``
+     - 84, 9
+     - 0.957, 7,200 of 7,522
+     - 9, 12
+     - 0.477, 136
+   * - ``slot_largest``
+     - 502, 0
+     - 0.986, 14,598 of 14,800
+     - 254, 223
+     - 0.649, 185
+   * - ``slot_geometry``
+     - 2,354, 0
+     - 0.990, 14,680 of 14,824
+     - 759, 830
+     - 0.649, 185
+   * - ``slot_backpressure``
+     - 1,184, 0
+     - 0.962, 12,493 of 12,988
+     - 203, 743
+     - 0.568, 162
+   * - ``stall_update``
+     - 120, 0
+     - 0.894, 7,708 of 8,626
+     - 1, 106
+     - 0.161, 46
+   * - ``churn_s1``
+     - 1,404, 0
+     - 0.564, 3,087 of 5,478
+     - 418, 697
+     - 0.302, 86
+   * - ``churn_s2``
+     - 1,360, 0
+     - 0.546, 357 of 654
+     - 426, 656
+     - 0.323, 92
+   * - ``stress``
+     - 844, 0
+     - 0.349, 127 of 364
+     - 326, 347
+     - 0.242, 69
+
+The completions of large inserts come closest to their limits. The insert of
+1,024 entries into one bank in ``interleave`` takes 1,024 write slots. Its
+completion was offered 16,599 cycles after the later of its last beat and the
+previous completion, which is 215 cycles beyond the 16 cycles of each slot,
+against the 316 cycles that the limit leaves for the rest. No pause before the first command since reset occurred in these runs.
+The other top-level cases have not been run with these checks yet.
+
+The checks were shown to fail on a copy of the testbench with tightened
+limits, which was not kept. With 100 cycles in place of 316, ``back2back``
+failed in cycle 7,720 on the completion of an insert of 30 write slots,
+offered 585 cycles after the start of its limit, which was then 580 cycles.
+With the slot term also set to zero, it failed in cycle 158 on a completion
+still not offered at its limit of 109 cycles. With a pause limit of 60 cycles, it failed in
+cycle 122 on a header held from cycle 62.
 
 Traceability
 ------------
@@ -907,10 +1071,13 @@ Interface specification
      - All nine statuses and the precedence of causes
    * - Profile snapshot and intake
      - ``cmd_if``, ``write_offset``, ``regs_pair``, ``overlap_cplfull``,
-       ``intake_beats``
+       ``intake_beats``, every top-level case
      - The snapshot at the header cycle, intake stopped at four commands.
        At the top, the beats after the header of a fourth command in
        progress taken as offered once the command before it is committed.
+       Every completion within its latency limit and every intake pause on
+       a header within 285 cycles of its start (`Command latency at the
+       top`_).
    * - Table and placement
      - ``model``, ``match_resolver``, ``update_engine``, ``slot_full``,
        ``slot_edges``, ``slot_regions``, ``region_isolation``
@@ -1024,6 +1191,18 @@ These requirements have no check, or are checked only in part:
   only, and the copies show only in the command rate of the churn.
 * The rule expander's rate of one entry per cycle is not measured on its
   own.
+* At the top, the profile write term of a completion's limit counts every
+  commit change of the command as waiting whenever a profile write waited
+  in the window, because the ports do not show which commit change waited.
+  This is the one place where the latency check is weaker than the limit.
+* An intake pause is seen only from the first cycle in which the header is
+  offered. Where the testbench leaves a gap after the last beat of a
+  command, the pause is measured from a later cycle than the specification's
+  and its bound is looser.
+* A header held before the first command since reset is counted but not
+  bounded, because the specification names no pause there, and a beat held
+  after a header is checked only in the prompt commands of
+  ``intake_beats``.
 * The rule of the TCAM macro contract that a search compares against the
   array as it stands in the key cycle is checked by ``tcam_bank`` and by the
   macro model's own check in every test. No top-level case writes an entry in

@@ -218,8 +218,9 @@ def build(seed):
     s = Scenario("gate-level check: separate windows, result stalls, commands under lookups, reset in traffic",
                  seed)
     w = s.writer
-    # the gate-level testbench takes no slot record
+    # the gate-level testbench takes no slot or terms record
     w.slot_records = False
+    w.term_records = False
     for address in (dev.REG_ID, dev.REG_CONFIG, dev.REG_STATUS):
         w.rd(address)
     for profile, (fields, selects, (first, last)) in LAYOUTS.items():

@@ -386,6 +386,22 @@ class InterleavedOrder(unittest.TestCase):
         self.assertEqual(layout(device), [(10, 87, 8), (15, 95, 9), (20, 104, 12)])
         self.assertEqual((outcome.moves, outcome.slots, outcome.writes), (8, 2 + 1, 17))
 
+    def test_latency_terms(self):
+        # rules present before the command, moved blocks and commit changes
+        blocks = [(10, 8, 96), (20, 1, 104), (21, 1, 105)]
+        device, outcome = self.moved_layout(1, blocks, 3)
+        self.assertEqual((outcome.present, outcome.blocks, outcome.commit_changes), (3, 2, 3))
+        outcome = device.command(dev.delete_beats(0, 20))
+        self.assertEqual((outcome.present, outcome.blocks, outcome.commit_changes, outcome.slots), (4, 0, 1, 0))
+        outcome = device.command(dev.delete_beats(0, 20))
+        self.assertEqual((outcome.status, outcome.present, outcome.commit_changes), (dev.ST_NOT_FOUND, 3, 0))
+        outcome = insert(device, 400, 4, 4)
+        self.assertEqual((outcome.present, outcome.blocks, outcome.commit_changes, outcome.slots), (3, 0, 1, 1))
+        outcome = device.command([dev.header_beat(9, 0, 77)])
+        self.assertEqual((outcome.present, outcome.commit_changes), (4, 0))
+        outcome = device.command(dev.delete_beats(1, 5))
+        self.assertEqual((outcome.status, outcome.present), (dev.ST_PROFILE, 0))
+
 
 # first token of the step function in each record that carries one
 STEP_START = {"exp": 1, "key": 4, "fkey": 6}

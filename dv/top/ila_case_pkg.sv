@@ -113,6 +113,13 @@ package ila_case_pkg;
     logic [127:0] beats[$];
     logic [127:0] cpl;
     bit           has_cpl;
+    // terms of the completion limit that the model gives: rules of the profile before the command,
+    // write slots, moved blocks and commit changes
+    int           rules_before;
+    int           slots_used;
+    int           blocks_moved;
+    int           commit_changes;
+    bit           has_terms;
     bit           live;
     logic [1:0]   profile;
     logic [31:0]  tag;
@@ -349,6 +356,21 @@ package ila_case_pkg;
             end
             continue;
           end
+          "terms": begin
+            if (tokens.size() != 5) fail("terms takes four fields");
+            if (last_cmd == null || !last_cmd.has_cpl || last_cmd.has_terms) fail("terms without its cmd and cpl");
+            else begin
+              last_cmd.rules_before = dec(tokens, 1);
+              last_cmd.slots_used = dec(tokens, 2);
+              last_cmd.blocks_moved = dec(tokens, 3);
+              last_cmd.commit_changes = dec(tokens, 4);
+              last_cmd.has_terms = 1;
+              if (last_cmd.rules_before < 0 || last_cmd.slots_used < 0 || last_cmd.blocks_moved < 0 ||
+                  last_cmd.commit_changes < 0)
+                fail("terms need counts of zero or more");
+            end
+            continue;
+          end
           "lkp": begin
             if (tokens.size() != 4) fail("lkp takes three fields");
             r.kind = REC_LKP;
@@ -468,6 +490,7 @@ package ila_case_pkg;
         if (bad) break;
         lineno = records[i].line;
         if (records[i].kind == REC_CMD && !records[i].has_cpl) fail("cmd without cpl");
+        if (records[i].kind == REC_CMD && !records[i].has_terms) fail("cmd without terms");
         if (records[i].kind == REC_LKP && records[i].step == null) fail("lkp without exp");
       end
       return !bad;
@@ -490,6 +513,12 @@ package ila_case_pkg;
     int           line;
     int           gate = -1;
     int           prompt;
+    int           rules_before;
+    int           slots_used;
+    int           blocks_moved;
+    int           commit_changes;
+    // cycle of the last beat's transfer
+    int           last_beat = -1;
   endclass
 
   class axi_item;

@@ -18,6 +18,14 @@ module ila_top_tb;
   localparam logic [11:0] StatusAddress = 12'h008;
   localparam int CommitSettle = 8;
 
+  // limits of the command path: an intake pause, and the terms of a completion's latency
+  localparam int PauseLimit = 285;
+  localparam int CompletionBase = 316;
+  localparam int CompletionPerRule = 6;
+  localparam int CompletionPerSlot = 16;
+  localparam int CompletionPerBlock = 6;
+  localparam int CompletionPerWait = 9;
+
   localparam int ClockPs = 2222;
   localparam real ClockHz = 450.0e6;
   localparam int WatchdogCycles = 200000;
@@ -547,6 +555,49 @@ module ila_top_tb;
   int  last_cpl_move;
   int  occupancy;
 
+  // command latency since the last reset: headers taken, completion transfers in command order, and
+  // the last cycle in which a profile write was taken and not yet answered
+  int  headers_since_reset;
+  int  cpl_transfers[$];
+  int  cpl_previous = -1;
+  int  profile_wait_last = -1;
+  int  completions_timed;
+  int  completions_waited;
+  real completion_margin;
+  int  completion_margin_cycles;
+  int  completion_margin_limit;
+  int  completion_margin_line;
+  bit  completion_margin_waited;
+  bit  pause_on;
+  int  pause_first;
+  int  pause_after;
+  int  pauses_timed;
+  int  pauses_early;
+  int  pauses_first_command;
+  real pause_margin;
+  int  pause_margin_cycles;
+  int  pause_margin_line;
+
+  // Every commit change of the command counts as waiting when a profile write waited anywhere in the
+  // window, because the ports do not show which change waited.
+  function automatic int completion_limit(cmd_item c, bit waited);
+    return CompletionBase + CompletionPerRule * c.rules_before + CompletionPerSlot * c.slots_used +
+           CompletionPerBlock * c.blocks_moved + (waited ? CompletionPerWait * c.commit_changes : 0);
+  endfunction
+
+  function automatic string terms_image(cmd_item c);
+    return $sformatf("%0d rules before it, %0d write slots, %0d moved blocks, %0d commit changes", c.rules_before,
+                     c.slots_used, c.blocks_moved, c.commit_changes);
+  endfunction
+
+  // The pause after command n ends at most PauseLimit cycles after the later of its first cycle and
+  // the transfer of completion n - 2. Until that completion is transferred the pause has no bound yet.
+  function automatic int pause_start();
+    if (pause_after < 3) return pause_first;
+    if (cpl_transfers.size() < pause_after - 2) return -1;
+    return cpl_transfers[pause_after - 3] > pause_first ? cpl_transfers[pause_after - 3] : pause_first;
+  endfunction
+
   // profile write waits seen through STATUS, whose entry count shows the commit changes made by the end
   // of the cycle before the read. Two reads with different counts place a commit change in the cycles
   // from the first read to the one before the second.
@@ -944,10 +995,40 @@ module ila_top_tb;
         $fatal(1, "%s: result offered with no lookup outstanding", where(0));
       end
 
-      // completions first offered
+      // completions first offered, within the limit of their command
       if (cpl_tvalid && !cpl_counted) begin
+        if (cpl_expect.size() != 0) begin
+          automatic cmd_item c = cpl_expect[0];
+          automatic int start = c.last_beat > cpl_previous ? c.last_beat : cpl_previous;
+          automatic bit waited = profile_wait_last >= start;
+          automatic int limit = completion_limit(c, waited);
+          automatic real margin = real'(now - start) / real'(limit);
+          if (c.last_beat < 0)
+            $fatal(1, "%s: completion offered before the last beat of its command was taken", where(c.line));
+          if (now - start > limit)
+            $fatal(1, "%s: completion offered %0d cycles after cycle %0d, the limit is %0d for %s%s", where(c.line),
+                   now - start, start, limit, terms_image(c), string'(waited ? " with a profile write waiting" : ""));
+          completions_timed++;
+          if (waited) completions_waited++;
+          if (margin > completion_margin) begin
+            completion_margin = margin;
+            completion_margin_cycles = now - start;
+            completion_margin_limit = limit;
+            completion_margin_line = c.line;
+            completion_margin_waited = waited;
+          end
+        end
         cpl_offered++;
         cpl_counted = 1'b1;
+      end
+      // a completion not offered by the limit that a wait of every commit change would give is late
+      // whatever comes after
+      if (!cpl_counted && cpl_expect.size() != 0 && cpl_expect[0].last_beat >= 0) begin
+        automatic cmd_item c = cpl_expect[0];
+        automatic int start = c.last_beat > cpl_previous ? c.last_beat : cpl_previous;
+        if (now - start >= completion_limit(c, 1'b1))
+          $fatal(1, "%s: completion not offered %0d cycles after cycle %0d, the limit is %0d for %s", where(c.line),
+                 now - start, start, completion_limit(c, 1'b1), terms_image(c));
       end
       if (cpl_tvalid && !cpl_tlast) $fatal(1, "%s: cpl_tlast low on a completion", where(0));
 
@@ -989,6 +1070,42 @@ module ila_top_tb;
         outstanding.push_back(p);
       end
 
+      // intake pauses on a header with fewer than four commands in progress
+      if (cmd_tvalid && !cmd_tready && !in_packet && cmds_in_progress < CommandLimit) begin
+        automatic int start;
+        automatic int line = cmds_in_progress < cpl_expect.size() ? cpl_expect[cmds_in_progress].line : 0;
+        if (!pause_on) begin
+          pause_on = 1'b1;
+          pause_first = now;
+          pause_after = headers_since_reset;
+        end
+        start = pause_start();
+        if (pause_after != 0 && start >= 0 && now - start >= PauseLimit)
+          $fatal(1, "%s: header held from cycle %0d to cycle %0d after command %0d since reset, limit %0d from cycle %0d",
+                 where(line), pause_first, now, pause_after, PauseLimit, start);
+      end
+      if (pause_on && cmd_moved && !in_packet) begin
+        automatic int start = pause_start();
+        automatic int line = cmds_in_progress < cpl_expect.size() ? cpl_expect[cmds_in_progress].line : 0;
+        if (pause_after == 0) begin
+          pauses_first_command++;
+        end else if (start < 0) begin
+          pauses_early++;
+        end else begin
+          automatic real margin = real'(now - start) / real'(PauseLimit);
+          if (now - start > PauseLimit)
+            $fatal(1, "%s: header taken %0d cycles after cycle %0d, limit %0d", where(line), now - start, start,
+                   PauseLimit);
+          pauses_timed++;
+          if (margin > pause_margin) begin
+            pause_margin = margin;
+            pause_margin_cycles = now - start;
+            pause_margin_line = line;
+          end
+        end
+        pause_on = 1'b0;
+      end
+
       // commands
       if (cmd_tvalid && !cmd_tready && in_packet && packet != null && packet.prompt > 0)
         $fatal(1, "%s: beat %0d after the header of a prompt command held back with %0d commands in progress",
@@ -1003,11 +1120,13 @@ module ila_top_tb;
             $fatal(1, "%s: header taken with %0d commands in progress, the case needs it to make %0d", where(packet.line),
                    cmds_in_progress, packet.prompt);
           hdr_count++;
+          headers_since_reset++;
           cmds_in_progress++;
           last_hdr_move = now;
         end
         packet_beat++;
         in_packet = !cmd_tlast;
+        if (cmd_tlast && packet != null) packet.last_beat = now;
         if (packet != null && packet.prompt > 0) begin
           if (packet_beat > 1) prompt_beats++;
           if (!in_packet) prompt_commands++;
@@ -1022,6 +1141,8 @@ module ila_top_tb;
         if (cpl_tdata !== c.cpl) $fatal(1, "%s: completion %032h, expected %032h", where(c.line), cpl_tdata, c.cpl);
         cmds_in_progress--;
         cpl_counted = 1'b0;
+        cpl_transfers.push_back(now);
+        cpl_previous = now;
         total_completions++;
         if (cpl_tdata[7:4] != StatusOk) total_refused++;
         last_cpl_move = now;
@@ -1071,6 +1192,7 @@ module ila_top_tb;
         b_due = b_profile ? now + ProfileWriteWait + 1 : now + 1;
       end
       if (b_moved) b_pending = 1'b0;
+      if (b_pending && b_profile && !b_seen) profile_wait_last = now;
       if (arvalid && !r_pending && !ar_moved) $fatal(1, "%s: read offered with no response waiting but not taken", where(0));
       if (rvalid && !r_pending) $fatal(1, "%s: read response with no read taken", where(0));
       if (r_pending && now == r_due && !rvalid) $fatal(1, "%s: read response not offered in the cycle after the read", where(0));
@@ -1319,6 +1441,10 @@ module ila_top_tb;
     cpl_counted = 1'b0;
     cmds_in_progress = 0;
     in_packet = 1'b0;
+    headers_since_reset = 0;
+    cpl_transfers.delete();
+    cpl_previous = -1;
+    pause_on = 1'b0;
     b_pending = 1'b0;
     r_pending = 1'b0;
     last_result_move = -1000;
@@ -1341,6 +1467,10 @@ module ila_top_tb;
     c.cpl = r.cpl;
     c.line = r.line;
     c.prompt = r.prompt;
+    c.rules_before = r.rules_before;
+    c.slots_used = r.slots_used;
+    c.blocks_moved = r.blocks_moved;
+    c.commit_changes = r.commit_changes;
     return c;
   endfunction
 
@@ -1641,6 +1771,16 @@ module ila_top_tb;
     if (status_poll && (wait_constrained == 0 || waiting_high == 0 || waiting_low == 0))
       $fatal(1, "%s: the STATUS polls held no profile write to a later bound or did not see bit 4 both high and low",
              test_name);
+    $display("%s", $sformatf({"measure completion latency of %0d commands, %0d with a profile write waiting:",
+                              " largest %0.3f of the limit, %0d of %0d cycles%s, case line %0d (make test-%s)"},
+                             completions_timed, completions_waited, completion_margin, completion_margin_cycles,
+                             completion_margin_limit, string'(completion_margin_waited ? " with a write waiting" : ""),
+                             completion_margin_line, test_name));
+    $display("%s", $sformatf({"measure intake pauses %0d bounded, %0d ended before the completion two commands",
+                              " back, %0d before the first command since reset: largest %0.3f of %0d cycles, %0d",
+                              " cycles, case line %0d (make test-%s)"}, pauses_timed, pauses_early,
+                             pauses_first_command, pause_margin, PauseLimit, pause_margin_cycles, pause_margin_line,
+                             test_name));
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();

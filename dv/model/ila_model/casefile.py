@@ -150,6 +150,8 @@ class CaseWriter:
         self.focus_keys = []
         # the testbench counts the write slots of each window at the lookup port
         self.slot_records = True
+        # and bounds the completion of each command by the terms of its latency limit
+        self.term_records = True
         self._open_window()
 
     def _open_window(self):
@@ -224,6 +226,9 @@ class CaseWriter:
         self.window_slots += outcome.slots
         self.lines.append("cmd %d %s" % (len(beats), " ".join("%032x" % b for b in beats)))
         self.lines.append("cpl %032x" % outcome.beat)
+        if self.term_records:
+            self.lines.append("terms %d %d %d %d" % (outcome.present, outcome.slots, outcome.blocks,
+                                                     outcome.commit_changes))
         self.window_log.append(("cmd", beats))
         for tracker in self.window_lookups + self.keys:
             chain = tracker.update(self.device, outcome)

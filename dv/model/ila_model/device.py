@@ -263,6 +263,13 @@ class Outcome:
         # write slots and entry writes of an insert completed with OK
         self.slots = 0
         self.writes = 0
+        # rules of the command's profile before it, and commit changes the command makes
+        self.present = 0
+        self.commit_changes = 0
+
+    @property
+    def blocks(self):
+        return len(self.moved)
 
 
 class Device:
@@ -392,9 +399,11 @@ class Device:
         number = (header >> 8) & 0x1FFF
         ranges = [((header >> (32 * f + 32)) & 0xFFFF, (header >> (32 * f + 48)) & 0xFFFF)
                   for f in range(NUM_RANGES)]
+        present = len(self.order[profile])
 
         def done(status, entries=0, moves=0, counts=(0, 0, 0)):
             outcome = Outcome(completion_beat(opcode, status, profile, number, entries, moves, counts), status)
+            outcome.present = present
             if status == ST_OK:
                 self.cmd_ok += 1
             else:
@@ -423,6 +432,7 @@ class Device:
             self.occupied -= rule.count
             outcome = done(ST_OK, entries=rule.count)
             outcome.deleted = rule
+            outcome.commit_changes = 1
             return outcome
 
         for index in range(NUM_RANGES):
@@ -450,6 +460,7 @@ class Device:
         outcome.inserted = rule
         outcome.moved = moved
         outcome.commit_change = {number: index + 1 for index, number in enumerate(moved)}
+        outcome.commit_changes = len(moved) + 1
         outcome.writes = total + moves
         outcome.slots = slots(total, rule.banks) + sum(
             slots(self.block_writes(number, old), rule.banks) for number, old in moved.items())
