@@ -722,7 +722,10 @@ its rule, and a delete makes one. An insert finds at most 8,191 other rules
 in its region, which limits its rule term to 49,146 cycles. The bound holds
 whatever the completion port does, since it starts only once the previous
 completion has left, and lookups never delay a write slot or a commit change.
-Within these limits the cycles of pauses and completions are free.
+Commands are counted from the end of the last reset, so a command that a reset
+discarded is no earlier command here. The first command after a reset is timed
+from its last beat, and a pause after the first or second command from its
+first cycle. Within these limits the cycles of pauses and completions are free.
 
 Table and placement
 -------------------
