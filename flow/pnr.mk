@@ -34,6 +34,28 @@ pnr_args = WORK_HOME=$(PNR_DIR)/$(1) DESIGN_NAME=$(call pnr_module,$(1)) DESIGN_
 	NUM_CORES=$(PNR_THREADS) VERILOG_DEFINES="$(call pnr_defines,$(1))" \
 	VERILOG_TOP_PARAMS="$(pnr_params_$(1))"
 
+# instance of each unit in the synthesized top, for make budgets
+pnr_instances := ila_key_builder=u_key_builder ila_search_arbiter=u_search_arbiter \
+	ila_match_resolver=u_match_resolver ila_action_fetch=u_action_fetch \
+	ila_result_queue=u_result_queue ila_cmd_if=u_cmd_if ila_reg_block=u_reg_block \
+	ila_rule_expander_gen=u_rule_expander/u_gen ila_rule_expander_buffer=u_rule_expander/u_buffer \
+	ila_rule_expander_emit=u_rule_expander/u_emit ila_update_engine_map=u_update_engine.u_rule_map \
+	ila_update_engine_write_stage=u_update_engine.u_write_stage \
+	ila_update_engine_plan_stage=u_update_engine.u_plan_stage \
+	ila_update_engine_order=u_update_engine.u_order ila_update_engine_space=u_update_engine.u_space \
+	ila_update_engine_links=u_update_engine.u_links ila_commit_convert=u_commit_convert \
+	ila_write_slots=u_write_slots ila_write_delay=u_write_delay ila_action_delay=u_action_delay \
+	ila_reset_sync=u_reset_sync
+
+# The port budgets come from the netlist of make synth and are committed, so that a layout
+# needs no synthesis of the top. The run fails where the allowances leave a path short of time.
+.PHONY: budgets
+budgets:
+	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "budgets: run make synth first"; exit 1; }
+	BUDGET_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v BUDGET_UNITS="$(pnr_instances)" \
+	BUDGET_LIBS="$$($(ORFS_MAKE) DESIGN_NAME=ila_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BUDGET_OUT=syn/port_budgets.tcl sta -no_splash -exit syn/budgets.tcl
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 

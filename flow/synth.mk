@@ -3,6 +3,7 @@ SYNTH_DIR := $(abspath $(BUILD)/synth)
 SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_DESIGN)/base
 SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_DESIGN)/base
 SYNTH_THREADS ?= 2
+export ILA_PORT_BUDGETS ?= $(CURDIR)/syn/port_budgets.tcl
 # Units above about 1,000 NAND2 equivalents stay modules and ABC maps each on its own. ABC did not
 # finish the flattened top in over an hour.
 SYNTH_HIERARCHICAL ?= 1

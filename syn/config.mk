@@ -13,6 +13,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
+export ILA_PORT_BUDGETS ?= $(PROJECT_DIR)/syn/port_budgets.tcl
+
+# The units that make budgets gives port budgets to stay modules of the synthesized top, the
+# small ones among them too.
+ifeq ($(DESIGN_NAME),ila_top)
+export SYNTH_KEEP_MODULES = ila_search_arbiter$$ila_top.u_search_arbiter \
+	ila_result_queue$$ila_top.u_result_queue \
+	ila_update_engine_links$$ila_top.u_update_engine.u_links \
+	ila_delay$$ila_top.u_write_delay ila_delay$$ila_top.u_action_delay \
+	ila_reset_sync$$ila_top.u_reset_sync
+endif
 
 # The expander's field-string buffer is a register array of two 2,880-bit banks, flops by
 # design, so the limit is raised to its size. Every larger RAM goes through ila_sram_sp.

@@ -1,13 +1,13 @@
 # Clock and port budgets of every unit and of the whole top.
 #
-# A unit's outputs leave its flops with little logic after them, so a path between two units
-# gives 20% of the period to the driving unit and 80% to the receiving one. An input may change
-# until 444.4 ps after the clock edge (input_max) and an output must be valid 1,777.6 ps before
-# the next edge (output_max), so the two budgets of one path add up to the period. For hold, an
-# output must not change until 44 ps after the edge (output_min -44) and an input is taken to
-# change no earlier than that (input_min 44). The TCAM hit vector is the one input launched by
-# a macro rather than by a neighbour's flop, so it gets the macro's 550 ps clock-to-hit and 50 ps
-# of wire. syn/pnr_hold.tcl sets the same budgets again against the clock tree after CTS.
+# A net that crosses between units is valid at the time given for it in syn/port_budgets.tcl,
+# which make budgets derives from the synthesized top. The driving unit's output delay is the
+# rest of the period and the receiving unit's input delay is that time, so the two budgets of a
+# path add up to the period. A port that the table leaves out gets 20% of the period for the
+# input and 80% for the output, the split of a flop-to-flop path, and the block's inputs get
+# the 20% as well. For hold, an output must not change until 44 ps after the edge
+# (output_min -44) and an input is taken to change no earlier than that (input_min 44).
+# syn/pnr_hold.tcl sets the same budgets again against the clock tree after CTS.
 set clk_period 2222
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
@@ -28,21 +28,41 @@ set_load 50 [get_ports -quiet search_key_o*]
 # port delays, against the ideal clock edge or, with -reference_pin, against a clock pin
 proc ila_port_delays {args} {
   set period [get_property [get_clocks core_clock] period]
-  set input_max [expr {$period * 0.2}]
-  set input_min 44
-  set output_max [expr {$period * 0.8}]
-  set output_min -44
-  set hits_input_max 600
-
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
-  set_input_delay -max $input_max -clock core_clock {*}$args $inputs
-  set_input_delay -min $input_min -clock core_clock {*}$args $inputs
-  set_output_delay -max $output_max -clock core_clock {*}$args $outputs
-  set_output_delay -min $output_min -clock core_clock {*}$args $outputs
-  set hits [get_ports -quiet hits_i*]
-  if {[llength $hits] > 0} {
-    set_input_delay -max $hits_input_max -clock core_clock {*}$args $hits
+  set_input_delay -max [expr {$period * 0.2}] -clock core_clock {*}$args $inputs
+  set_input_delay -min 44 -clock core_clock {*}$args $inputs
+  set_output_delay -max [expr {$period * 0.8}] -clock core_clock {*}$args $outputs
+  set_output_delay -min -44 -clock core_clock {*}$args $outputs
+
+  # crossing budgets, left out only while make budgets derives them
+  if {$::env(ILA_PORT_BUDGETS) eq ""} {
+    return
+  }
+  source $::env(ILA_PORT_BUDGETS)
+  set unit ila_top
+  if {[info exists ::env(DESIGN_NICKNAME)]} {
+    set unit $::env(DESIGN_NICKNAME)
+  }
+  if {![dict exists $ila_port_budgets $unit]} {
+    error "ila_port_delays: no budgets for $unit in $::env(ILA_PORT_BUDGETS)"
+  }
+  set budgets [dict get $ila_port_budgets $unit]
+  if {[dict exists $budgets input]} {
+    dict for {time names} [dict get $budgets input] {
+      set ports [get_ports -quiet $names]
+      if {[llength $ports] > 0} {
+        set_input_delay -max $time -clock core_clock {*}$args $ports
+      }
+    }
+  }
+  if {[dict exists $budgets output]} {
+    dict for {time names} [dict get $budgets output] {
+      set ports [get_ports -quiet $names]
+      if {[llength $ports] > 0} {
+        set_output_delay -max [expr {$period - $time}] -clock core_clock {*}$args $ports
+      }
+    }
   }
 }
 ila_port_delays
