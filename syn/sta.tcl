@@ -22,7 +22,11 @@ read_sdc [file join [file dirname [info script]] constraints.sdc]
 # an assigned delay for one corner at a time, so it is set at each.
 set reset_tree_delay 250
 set reset_tree_slew 40
-foreach driver [get_pins -quiet -of_objects [get_nets -quiet rst_n] -filter "direction == output"] {
+set reset_net [get_nets -quiet rst_n]
+if {$reset_net eq ""} {
+  error "no reset net rst_n"
+}
+foreach driver [sta::net_driver_pins $reset_net] {
   set cell [get_cells -of_objects $driver]
   foreach corner $corners {
     foreach input [get_pins -of_objects $cell -filter "direction == input"] {
