@@ -9,9 +9,10 @@ expander turns each rule's ranges into the matching ternary entries. Rules are
 inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
-This is not release 1.0. Every feature of the specification is in, no data
-corruption or hang is known and every unit of `make pnr` passes, but
-`make synth` and `make gls` have not been rerun on the release RTL (see the
+This is not release 1.0. Every feature of the specification is in and no data
+corruption or hang is known, but the units are being laid out again with port
+budgets that add up to the period on every path between units, and most of
+them have no layout with those budgets yet (see the layout results and the
 known issues).
 
 ```
@@ -137,6 +138,7 @@ CI.
 | `make gls-rtl` | The gate-level testbench and case on the RTL in Verilator | yes |
 | `make synth` | ASAP7 synthesis of `ila_top` (or `SYNTH_DESIGN=<module>`) and timing of the netlist | no |
 | `make gls` | The netlist of `make synth` in Icarus | no |
+| `make budgets` | The port budgets of every unit from the netlist of `make synth`, written to `syn/port_budgets.tcl` | no |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit, or one, in the OpenROAD flow with the corner check | no |
 
 Every Verilator build fails on a warning, the simulations of `make test`,
@@ -293,7 +295,7 @@ CI run above:
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
 | CI run time | about half an hour | 1,865 s (31 minutes) on two cores with nothing else running | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +593.8 ps worst setup slack of the full top at the slow corner before placement, and the layout results below | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement (+505.7 ps inside the block), and the layout results below, where most units still wait for a layout with the current budgets | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -321,73 +323,65 @@ task (710 s) and the order task (497 s).
 
 `make synth` maps the design to ASAP7 hierarchically. Every module above
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
-one on its own, and OpenSTA then times the linked netlist as a whole at the
-slow corner before placement at 2,222 ps (450 MHz), data pins only, with the
-SDC of `syn/`. A flat run (`make synth SYNTH_HIERARCHICAL=0`) hands the whole
-top to ABC as one netlist of about 431,000 gates, and ABC had not finished it
-after an hour. Mapped module by module, ABC took 11, 19 and 32 minutes in
-three runs on a shared machine, most of it on the largest module, the update
-engine's rule map (about 181,000 gates), and the whole synthesis 17 to 56
-minutes at 1.6 GB. The TCAM banks are
-cells of the timing abstract `syn/ila_tcam_macro.lib`, so every path into
-their search and write pins and out of their hit vectors is timed against the
-macro contract of the design description. The abstract gives no area.
+one on its own, and so does every unit of `make pnr`, however small, so that
+`make budgets` can find its ports. OpenSTA then times the linked netlist as a
+whole before placement at 2,222 ps (450 MHz), with the SDC of `syn/` and ideal
+clocks: setup at the slow corner and hold at both corners, on every data pin,
+per unit and on the paths between units. The run fails on negative setup slack
+and on any figure it cannot compute. Hold is reported but does not fail it,
+because no hold buffer exists before placement, and each unit's layout repairs
+hold against its budgets. A flat run (`make synth SYNTH_HIERARCHICAL=0`) hands
+the whole top to ABC as one netlist of about 431,000 gates, and ABC had not
+finished it after an hour. The TCAM banks are cells of the timing abstract
+`syn/ila_tcam_macro.lib`, so every path into their search and write pins and
+out of their hit vectors is timed against the macro contract of the design
+description. The abstract gives no area.
 
 The synchronized reset is one net of about 50,000 pins, which only placement
 buffers. Before placement its driving gate is given the delay of a five-level
-buffer tree (250 ps) and a 40 ps slew (`syn/sta.tcl`). Without this the single
-small gate driving it shows about 103 ns. The worst path through the reset
-into a data pin then has +833.0 ps, so the tree can be about 800 ps slower
-than estimated before that path fails.
+buffer tree (250 ps) and a 40 ps slew at both corners (`syn/sta.tcl`), and
+`make budgets` uses the same estimate.
 
-| Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack (ps) | Make target |
+| Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack at WC (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 456,064 | 410,611 | 104 | 8 | +593.8 | `make synth` |
+| `ila_top` | 456,107 | 410,642 | 104 | 8 | +100.0 | `make synth` |
 
-The last run, made before the layout-only define `ILA_LAYOUT_NARROW_KEY`
-was added to `ila_pkg`, took 28.7 minutes, 26.5 of them in Yosys, on four
-threads of a machine that was also running other simulations, at
-1.9 GB. The area includes the 104 RAM macros (3,354 um2 each): 76 for the
-entry mirror, 16 for the eight action parts and 12 for the rule table and the
-link tables. The worst path of the top runs from the bank count register of
-the update engine's write stage through the reciprocal multiply of the mover
-into its row register. The worst path through the synchronized reset into a
-data pin has +1,046.1 ps with the reset tree estimate above. The worst path
-into a TCAM pin has +1,653.1 ps, and the worst from a TCAM hit vector to the
-resolver's hit register +1,649.5 ps.
+The run took 12.8 minutes in Yosys at 1.9 GB and 5.0 minutes in OpenSTA at
+2.6 GB, on four threads of a machine that was also running two layouts. The
+area includes the 104 RAM macros (3,354 um2 each): 76 for the entry mirror, 16
+for the eight action parts and 12 for the rule table and the link tables. The
+outputs of the block set the worst setup slack: each is budgeted at its
+arrival plus the 200 ps crossing allowance of `make budgets`, so it keeps the
+100 ps that the setup uncertainty does not take. Inside the block the worst
+setup path has +505.7 ps and runs through the reciprocal multiply of the
+update engine's mover. The worst path between two units has +747.6 ps and
+starts at the reset synchronizer. The worst path into a TCAM pin has
++1,526.4 ps and the worst from a TCAM hit vector +1,549.5 ps.
 
-The same run gives the worst setup slack of every unit inside the full top.
-
-| Unit in `ila_top` | Worst setup slack (ps) |
-|---|---|
-| `u_search_arbiter` | +1,501.5 |
-| `u_key_builder` | +1,688.5 |
-| `u_match_resolver` | +1,490.2 |
-| `u_action_fetch` | +1,756.3 |
-| `u_result_queue` | +1,452.0 |
-| `u_cmd_if` | +1,421.8 |
-| `u_rule_expander` | +1,145.6 |
-| `u_update_engine` | +593.8 |
-| `u_reg_block` | +840.1 |
-| `u_commit_convert` | +966.1 |
-| `u_write_slots` | +1,507.7 |
-
-The units changed by the interleaved order were also synthesized alone
-(`make synth SYNTH_DESIGN=<module>`) on the current RTL.
-
-| Module | Cells | RAM macros | Worst setup slack (ps) |
+| Unit in `ila_top` | Worst setup WC (ps) | Worst hold WC (ps) | Worst hold BC (ps) |
 |---|---|---|---|
-| `ila_match_resolver` | 109,187 | 0 | +1,458.7 |
-| `ila_action_fetch` | 5,532 | 16 | +1,458.0 |
-| `ila_write_slots` | 50,556 | 0 | +1,071.8 |
-| `ila_update_engine_write_stage` | not recorded | 76 | +810.4 |
+| `u_search_arbiter` | +1,378.4 | +63.4 | +20.7 |
+| `u_key_builder` | +1,588.3 | +53.6 | +14.1 |
+| `u_match_resolver` | +1,390.2 | +64.3 | +20.7 |
+| `u_action_fetch` | +1,645.6 | +27.9 | -21.9 |
+| `u_result_queue` | +1,338.7 | +72.4 | +30.0 |
+| `u_cmd_if` | +1,317.5 | +48.3 | +20.8 |
+| `u_rule_expander` | +1,045.6 | +53.5 | +13.8 |
+| `u_update_engine` | +505.7 | +27.7 | -22.0 |
+| `u_reg_block` | +715.2 | +22.9 | +17.0 |
+| `u_commit_convert` | +866.1 | +62.3 | +19.3 |
+| `u_write_slots` | +1,410.7 | +59.8 | +17.2 |
+| `u_write_delay` | +1,916.0 | +53.9 | +14.4 |
+| `u_action_delay` | +1,903.1 | +60.7 | +18.6 |
+| `u_reset_sync` | +1,983.3 | +54.3 | +14.3 |
+| TCAM pins (`g_bank`) | +1,526.4 | +62.5 | +5.1 |
+| Paths between units | +747.6 | +53.6 | +5.1 |
 
-The match resolver of the earlier RTL gave +1,517.3 ps and 100,437
-cells in the same flow. Its deepest stage is now the row decode of the commit
-change in cycle 5, at 750.7 ps against 685.2 ps for the deepest stage before.
-
-Before placement, hold is checked only at the TCAM inputs, with an ideal
-clock (+82.5 ps).
+A unit's row covers the paths that end in it. The figures include the SDC's
+100 ps of setup and 20 ps of hold uncertainty, which the earlier runs did not
+have. The negative hold figures before placement are the RAM inputs of the
+action fetch and the update engine (50 ps hold time), which hold repair
+buffers in layout. `make gls` passes on this netlist (below).
 
 The mutation run of the deliberate test bugs in `flow/mutants.tsv`
 (`make mutants`) kills 42 of its 43 rows, and one (m050 of the write slots)
@@ -488,19 +482,38 @@ select load of that path. Its thin top (about 265 cells) and its rule table
 RAM are not laid out. The commit converter and every other unit are laid out
 whole.
 
-The port delays of `syn/constraints.sdc` are budgets against the registers of
-the neighbouring units, which hang off the same balanced clock tree as the
-unit's own. Before CTS they are taken from the ideal clock edge. At every
-timing repair after CTS, `syn/pnr_hold.tcl` sets them again against the clock
-pin of the unit's earliest-clocked flop (RAM macros are left out, because a
-neighbour launches from a flop), with the same budgets. A registered input
-then needs hold buffers only for the skew of the tree, not for its whole
-insertion delay. With it, CTS found no hold violation in the key builder, the
-expander buffer and the reduced resolver, where it had inserted 7,085 hold
-buffers in the key builder and 28,764 in the resolver before, and the write
-stage's hold repair, on its earlier die of 76 macros, converged at 7,035
-buffers where it had been stopped at 31,000 without converging. The routed SDC of each run keeps the reference, so
-`syn/pnr_corners.tcl` times the ports the same way.
+The port budgets of every unit add up to the period on every path between
+units. `make budgets` times the netlist of `make synth` with 200 ps added to
+every net that crosses between two units, between a unit and the glue of the
+top or of a wrapper, into a TCAM bank or to an output of the block: the
+100 ps of setup uncertainty that each side's run holds back and 100 ps for
+the wires and buffers of layout. It writes the latest arrival of each crossing
+at its loads to `syn/port_budgets.tcl`, a generated file committed with its
+generator `syn/budgets.tcl`, and fails if the allowances leave any data
+endpoint of the top short of time (none on the current RTL). The SDC gives
+the receiving unit that time as its input delay and the driving unit the rest
+of the period as its output delay, so a unit that passes a signal through
+combinationally keeps its own synthesized delay plus 200 ps. A port that the
+table leaves out gets 20% of the period as input and 80% as output delay. For
+hold, an output must not change until 44 ps after the clock edge and an input
+is taken to change no earlier. Every input is driven by a BUFx2, every output
+drives 5 fF and the search key 50 fF (the key pins of the eight TCAM banks and
+about 200 um of wire), and the clock keeps 100 ps of setup uncertainty, for
+jitter and for the skew between units laid out apart, and 20 ps of hold
+uncertainty for that skew alone. The top's own flops, the two slot-marker
+chains and the reset synchronizer, are laid out as units of their own
+(`ila_write_delay` and `ila_action_delay`, each an `ila_delay` with the
+parameters of its instance, and `ila_reset_sync`), so that their hold is
+checked as well.
+
+Before CTS the budgets are taken from the ideal clock edge. At every timing
+repair after CTS, `syn/pnr_hold.tcl` sets them again against the clock pin of
+the unit's earliest-clocked flop (RAM macros are left out, because a
+neighbour launches from a flop). A registered input then needs hold buffers
+only for the skew of the tree, not for its whole insertion delay. The routed
+SDC of each run keeps the reference, so `syn/pnr_corners.tcl` times the ports
+the same way. Hold is repaired to 10 ps, because detailed routing moves hold
+slack by a few picoseconds against the estimate that the last repair sees.
 
 Pins go on M4 and M6 at the left and right edges and on M5 and M7 at the top
 and bottom, because the lookup and command units have more ports than one layer pair holds
@@ -585,17 +598,16 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 Each line gives the issue and its reason.
 
-- The slack of the full top rests on an estimate of the reset buffer tree
-  (250 ps, 40 ps slew), because the reset net is buffered only in placement.
-  Paths from the reset into logic (the ready outputs and the counters) are
-  checked for real only after placement.
-- `make synth` and `make gls` have not been rerun on the release RTL, so this
-  is not release 1.0. Since their last run the RTL changed only in the start
-  of the mover and of the planner, which Yosys equivalence proves equal to the
-  earlier RTL module by module, and in the layout-only define
-  `ILA_LAYOUT_NARROW_KEY`, whose default branch is unchanged. The full-top
-  synthesis is not run beside a layout on the 24 GB machine used, and the
-  layouts above held that machine.
+- Most units have no layout with the current port budgets, so this is not
+  release 1.0. The layout results below list which units have one. The
+  earlier layouts, which all passed, had 20% of the period for inputs and for
+  outputs alike, budgets that did not add up to the period between two units,
+  and no driving cell, load or clock uncertainty, so they are not kept.
+- The slack of the full top and the reset budgets of `make budgets` rest on
+  an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
+  reset net is buffered only in placement. Paths from the reset into logic
+  (the ready outputs and the counters) are checked for real only in the unit
+  layouts, against that estimate.
 - The specification, design description, test plan and review table were
   read against the RTL, `ila_rule_expander_gen` in full, and no disagreement
   with the RTL was found. The test plan's rows for the unit testbenches were
@@ -603,22 +615,6 @@ Each line gives the issue and its reason.
   by line, its formal section was not read against the harnesses, and the
   figures of earlier runs (the stress counts, the cycles of the planted
   faults, the coverage table and the proof times) were not reproduced.
-- The write stage's first layout, with its two macro rows touching, kept ten
-  M4 spacing violations from the 7th to the 34th pass of detailed routing,
-  each between the lowest read pin of an upper macro and the top edge of the
-  macro below, and was stopped there as failed after 102 minutes (router peak
-  10.5 GB). CTS had inserted 6,544 hold buffers and global routing 1,387 more.
-  The second, with the rows 2.4 um apart, passes (router peak 10.1 GB,
-  6,863 hold buffers at CTS and 1,342 after global routing). Its layout has
-  the four-word key, so the mover's data path is 205 bits wide there against
-  717 in the product, and the wiring and select load of the full mirror's 19
-  columns are not measured.
-- The layout of the action fetch (16 RAM macros in one row of eight part
-  pairs on a 422 by 200 um die) passes BC hold by only 4.2 ps. Hold repair
-  inserted 6,541 buffers (`make pnr-ila_action_fetch`) against the 50 ps margin
-  of its floorplan file, mostly on the RAM inputs. Letting hold repair use the
-  library's hold buffer (HB4xp67), which the platform leaves out, would likely
-  need fewer of them. It was not tried.
 - The write slots unit drives about 5,200 multiplexer selects from the set bit
   of the slot marker into the TCAM write pins. Synthesis times it with ideal
   wires (+1,071.8 ps alone), and its layout with the narrow key drives only
@@ -629,7 +625,11 @@ Each line gives the issue and its reason.
   RAM units rely on the hold margin instead.
 - The top modules of the rule expander (12,073 cells) and of the update
   engine (about 265 cells and the rule table RAM) are not laid out, because
-  each is laid out as its submodules.
+  each is laid out as its submodules, and neither are the gates of `ila_top`
+  between units (the bank enables of the search valid). `make synth` times
+  them for setup, and `make budgets` counts their delay and a crossing
+  allowance on each side, but their hold is checked only before placement,
+  with ideal clocks.
 - The gate-level check is one case on one seed, simulated without delays.
   Register accesses never share a window with lookups or commands, the
   AXI4-Lite ready inputs are held high, and the completion port is held not
@@ -638,9 +638,15 @@ Each line gives the issue and its reason.
   chain is partly committed. Results between two commits of one command, and
   acceptance in the first cycle after a reset, are checked at the RTL only.
 - The full top cannot be laid out as it stands, because the TCAM macro has no
-  layout view, so paths between units are timed only by `make synth`. The
-  input and output delays in the SDC (20% of the period, 44 ps and 0 ps
-  minimum) are a budget of the block's own, not one given by an integrator.
+  layout view. Paths between units are signed off by the two units' layouts
+  against the budgets of `make budgets`, which leave 100 ps per crossing for
+  the wires and buffers between them and assume that the earliest flops of
+  two units are clocked within the 100 ps setup and 20 ps hold uncertainty of
+  each other. Neither is measured. The budgets of the block's own ports (20%
+  of the period for inputs, and each output's synthesized arrival plus
+  200 ps) are the block's, not ones given by an integrator, and several ready
+  outputs (`lookup_tready_o`, `cmd_tready_o`, the AXI4-Lite ready outputs)
+  depend combinationally on inputs and on other units.
 - The TCAM timing abstract gives the macro no area, so the area of the full
   top leaves out the eight TCAM banks.
 - Known-value (X) checks run in no CI flow. Verilator simulates two states,
@@ -674,9 +680,11 @@ Each line gives the issue and its reason.
   not the rate of commit changes, so no test measures it.
 - `make test-top_intake_beats` checks that the beats after a header that
   makes four commands in progress are taken as offered, but only where the
-  command before it is known to be committed. While that command may still
-  wait to be counted, the specification leaves the pause free, and no test
-  checks it.
+  command before it is known to be committed. The pause and completion
+  limits of the specification are checked in every top-level case on headers
+  and completions, not on the beats after a header, and the profile-write term
+  of the completion limit is checked only as if every commit change of a
+  command waited whenever a profile write was waiting.
 - `make faults-range_encoder`, which applies ten deliberate test bugs to
   copies of the range encoder and expects each to fire its own check in
   simulation and in the encoder proof, runs outside CI (about 10 minutes).
