@@ -603,6 +603,14 @@ Each line gives the issue and its reason.
   earlier layouts, which all passed, had 20% of the period for inputs and for
   outputs alike, budgets that did not add up to the period between two units,
   and no driving cell, load or clock uncertainty, so they are not kept.
+- A registered output keeps only the 100 ps of its crossing allowance beyond
+  its synthesized arrival for the clock tree of its unit, its output buffer
+  and the wire to its pin, because `make budgets` adds the same 200 ps to
+  every crossing. Holding every crossing back to at least 20% of the period
+  instead leaves the update engine's free-count update 50.5 ps short, on its
+  path from the register block through the search arbiter and the write
+  stage into the free counts, so that was not done. Units with a wide clock
+  tree may fail their output budgets in layout.
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
   reset net is buffered only in placement. Paths from the reset into logic
