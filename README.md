@@ -607,9 +607,8 @@ Each line gives the issue and its reason.
   its synthesized arrival for the clock tree of its unit, its output buffer
   and the wire to its pin, because `make budgets` adds the same 200 ps to
   every crossing. Holding every crossing back to at least 20% of the period
-  instead leaves the update engine's free-count update 50.5 ps short, on its
-  path from the register block through the search arbiter and the write
-  stage into the free counts, so that was not done. Units with a wide clock
+  instead leaves 23 endpoints of the update engine's free counts up to
+  50.5 ps short, on paths that cross several units, so that was not done. Units with a wide clock
   tree may fail their output budgets in layout.
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
