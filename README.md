@@ -161,21 +161,24 @@ installed, because those have no Debian package that fits. The tools used are
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
 
-`.ci/run` was run on a fresh clone with an empty HOME, held to two cores of an
-8-core machine (`taskset -c 0,1`, so `nproc` gave 2 and CI ran two jobs) on
-which nothing else ran. It passed in 1,865 s (31 minutes), with all 81 tests
-passing and every line, branch and cover point of the RTL covered. The
-coverage run, which builds and runs every test, sets the time.
+`.ci/run` was run on a fresh clone of the current testbench and RTL with an
+empty HOME, on all eight cores of a machine that was also running two
+layouts of four threads each. It passed in 792 s (13 minutes), with all 81
+tests passing and every line, branch and cover point of the RTL covered. The
+coverage run, which builds and runs every test, sets the time. The earlier
+run held to two idle cores (`taskset -c 0,1`, so `nproc` gave 2 and CI ran
+two jobs) took 1,865 s (31 minutes), on RTL and tests before the command
+latency checks of the top-level testbench were added, and was not repeated.
 
-| Stage | Time on two idle cores |
-|---|---|
-| lint | 7 s |
-| elab | 14 s |
-| `make formal-ci` | 199 s |
-| mutants | 580 s |
-| `make gls-rtl` | 29 s |
-| coverage run | 1,036 s |
-| Total | 1,865 s (31 minutes) |
+| Stage | Eight cores beside two layouts | Two idle cores, earlier tests |
+|---|---|---|
+| lint | 6 s | 7 s |
+| elab | 13 s | 14 s |
+| `make formal-ci` | 103 s | 199 s |
+| mutants | 196 s | 580 s |
+| `make gls-rtl` | 16 s | 29 s |
+| coverage run | 458 s | 1,036 s |
+| Total | 792 s | 1,865 s |
 
 `make formal-ci` now proves the four bounded ordering tasks a few cycles
 short of the depths of `make formal` and leaves the 8-bit chunk-2 expansion
@@ -293,7 +296,7 @@ CI run above:
 |---|---|---|---|
 | Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 1,865 s (31 minutes) on two cores with nothing else running | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 792 s on eight cores beside two layouts, and 1,865 s (31 minutes) on two idle cores before the latest top-level checks | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
 | Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement (+505.7 ps inside the block), and the layout results below, where most units still wait for a layout with the current budgets | `make synth`, `make pnr-<unit>` |
 
