@@ -350,7 +350,9 @@ buffer tree (250 ps) and a 40 ps slew at both corners (`syn/sta.tcl`), and
 | `ila_top` | 456,107 | 410,642 | 104 | 8 | +100.0 | `make synth` |
 
 The run took 12.8 minutes in Yosys at 1.9 GB and 5.0 minutes in OpenSTA at
-2.6 GB, on four threads of a machine that was also running two layouts. The
+2.6 GB, on four threads. Its two steps were called one at a time with the
+settings that `make synth` passes, the synthesis alone on the machine and
+the timing beside two layouts. The
 area includes the 104 RAM macros (3,354 um2 each): 76 for the entry mirror, 16
 for the eight action parts and 12 for the rule table and the link tables. The
 outputs of the block set the worst setup slack: each is budgeted at its
