@@ -542,34 +542,28 @@ detailed routing had 15,857 violations after its first pass. At 25% detailed
 routing had 14,315 violations after its first pass, 3,244 after its third and
 none after its stubborn-tile passes, with a router peak of 13.0 GB.
 
-Every figure in the table below is from a layout of the current RTL, with
-the port delays referenced to the clock tree, measured by `make pnr-<unit>`,
-and every unit passes. Cells and area are those after routing, with buffers,
-tap and tie cells but without fillers.
-Run times are on two to four threads of a shared 8-core machine, most of the
-time loaded by simulations and other layouts, so they say little about the
-flow itself. Layouts of earlier RTL are not kept.
+Every figure in the table below is from a layout of the current RTL with the
+current port budgets, measured by `make pnr-<unit>`. Cells and area are those
+after routing, with buffers, tap and tie cells but without fillers. Run times
+are on four threads of an 8-core machine that was running a second layout and
+at times simulations.
 
 | Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ila_key_builder` | whole | 34,604 | 3,775 | +909.0 | +28.9 | +1,350.7 | +27.0 | 0 | 161 min, 4 threads | pass |
-| `ila_search_arbiter` | whole | 3,561 | 462 | +974.6 | +48.1 | +1,208.9 | +40.9 | 0 | 16 min, 2 threads | pass |
-| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 37,551 | 5,313 | +1,056.8 | +14.8 | +1,411.3 | +24.2 | 0 | 120 min, 4 threads | pass |
-| `ila_action_fetch` | whole, 16 RAM macros | 26,269 | 56,053 with the macros | +990.1 | +39.2 | +1,400.9 | +4.2 | 0 | 131 min, 4 threads | pass |
-| `ila_result_queue` | whole | 10,638 | 1,561 | +832.1 | +39.3 | +1,216.4 | +34.8 | 0 | 51 min, 2 threads | pass |
-| `ila_cmd_if` | whole | 7,872 | 1,028 | +781.0 | +35.5 | +1,073.6 | +38.9 | 0 | 29 min, 2 threads | pass |
-| `ila_reg_block` | whole | 10,220 | 1,169 | +531.4 | +31.3 | +1,221.5 | +35.7 | 0 | 83 min, 2 threads | pass |
-| `ila_commit_convert` | whole | 5,723 | 644 | +579.5 | +13.3 | +1,471.6 | +24.1 | 0 | 16 min, 4 threads | pass |
-| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 16,717 | 2,370 | +585.3 | +58.5 | +929.3 | +37.6 | 0 | 35 min, 4 threads | pass |
-| `ila_rule_expander_gen` | submodule | 6,633 | 888 | +765.0 | +50.7 | +1,298.3 | +33.9 | 0 | 38 min, 2 threads | pass |
-| `ila_rule_expander_buffer` | submodule | 31,080 | 4,387 | +303.4 | +92.5 | +808.4 | +51.4 | 0 | 159 min, 4 threads | pass |
-| `ila_rule_expander_emit` | submodule | 17,501 | 1,859 | +872.1 | +42.6 | +1,289.3 | +33.8 | 0 | 151 min, 4 threads | pass |
-| `ila_update_engine_plan_stage` | submodule | 9,928 | 1,154 | +471.4 | +26.7 | +958.5 | +25.2 | 0 | 18 min, 4 threads | pass |
-| `ila_update_engine_order` | submodule | 5,319 | 726 | +1,011.4 | +30.9 | +1,427.4 | +35.0 | 0 | 26 min, 2 threads | pass |
-| `ila_update_engine_space` | submodule | 5,157 | 607 | +855.4 | +38.0 | +1,370.7 | +38.8 | 0 | 11 min, 4 threads | pass |
-| `ila_update_engine_links` | submodule, 8 RAM macros | 11,133 | 27,685 with the macros | +831.7 | +77.6 | +1,237.2 | +26.9 | 0 | 28 min, 4 threads | pass |
-| `ila_update_engine_map` | submodule, `ILA_LAYOUT_TABLE` | 27,639 | 3,251 | +488.5 | +61.1 | +1,104.0 | +38.1 | 0 | 100 min, 4 threads | pass |
-| `ila_update_engine_write_stage` | submodule, `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 43,458 | 71,308 with the macros | +583.5 | +65.6 | +1,131.6 | +22.0 | 0 | 58 min, 4 threads | pass |
+@ROWS@
+
+Three of the units laid out so far fail, each at its first attempt with these
+budgets. In `ila_update_engine_plan_stage` the free count of the region
+(`region_free_i`) reaches `hdr_accept_o` through a comparison of 15 majority
+stages. The budgets give that path 451.7 ps after the setup uncertainty, its
+synthesized delay and 100 ps, and in layout it takes 764.0 ps, so setup fails
+at WC by 312.3 ps. In `ila_update_engine_order` the read multiplexer of the
+completion FIFO reaches `cpl_o` 20.9 ps after its budget. In
+`ila_update_engine_space` the registered output `region_free_o[0]` misses
+its hold budget at BC by 1.3 ps, because hold repair left it 2.4 ps short of
+its 10 ps margin ("unable to repair all hold checks within margin") and
+detailed routing took the rest. The units not in the table have no layout
+with the current budgets yet.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -596,7 +590,7 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
-| `ila_top` netlist of `make synth`, 456,064 cells, 104 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 142 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,126 cycles | pass, every control output known from reset on | 1 min to compile, 12.8 min to run on a loaded machine | `make synth`, then `make gls` |
+| `ila_top` netlist of `make synth`, 456,107 cells, 104 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 142 with an old and a new answer), 25 commands, 61 register accesses, 1 reset, 2,126 cycles | pass, every control output known from reset on | 1 min to compile, 10.9 min to run beside two layouts | `make synth`, then `make gls` |
 | `ila_top` RTL in Verilator | the same case | pass | 50 s with the build | `make gls-rtl` |
 
 ## Known issues
@@ -608,13 +602,22 @@ Each line gives the issue and its reason.
   earlier layouts, which all passed, had 20% of the period for inputs and for
   outputs alike, budgets that did not add up to the period between two units,
   and no driving cell, load or clock uncertainty, so they are not kept.
-- A registered output keeps only the 100 ps of its crossing allowance beyond
-  its synthesized arrival for the clock tree of its unit, its output buffer
-  and the wire to its pin, because `make budgets` adds the same 200 ps to
-  every crossing. Holding every crossing back to at least 20% of the period
-  instead leaves 23 endpoints of the update engine's free counts up to
-  50.5 ps short, on paths that cross several units, so that was not done. Units with a wide clock
-  tree may fail their output budgets in layout.
+- The crossing allowance of `make budgets` is a fixed 200 ps, of which
+  100 ps is left for what layout adds to a unit's side of a path. That is
+  too little where a unit has long logic between its port and its flops or
+  another port: the plan stage's path from `region_free_i` to `hdr_accept_o`
+  grows from its synthesized delay to 764.0 ps in layout and fails setup by
+  312.3 ps, and the order queue's FIFO read multiplexer fails by 20.9 ps
+  (`make pnr-ila_update_engine_plan_stage`, `make pnr-ila_update_engine_order`).
+  Holding every crossing back to at least 20% of the period instead leaves
+  23 endpoints of the update engine's free counts up to 50.5 ps short on
+  paths that cross several units, so that was not done either. These paths
+  need an allowance that grows with the logic on each side, or a register in
+  the RTL, and neither has been tried. A unit with a wide clock tree may also
+  fail its output budgets.
+- The space unit's layout misses hold at BC by 1.3 ps on the registered
+  output `region_free_o[0]`, which hold repair left 2.4 ps short of its
+  10 ps margin (`make pnr-ila_update_engine_space`, first attempt).
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
   reset net is buffered only in placement. Paths from the reset into logic
