@@ -609,11 +609,13 @@ Each line gives the issue and its reason.
   grows from its synthesized delay to 764.0 ps in layout and fails setup by
   312.3 ps, and the order queue's FIFO read multiplexer fails by 20.9 ps
   (`make pnr-ila_update_engine_plan_stage`, `make pnr-ila_update_engine_order`).
-  Holding every crossing back to at least 20% of the period instead leaves
-  23 endpoints of the update engine's free counts up to 50.5 ps short on
-  paths that cross several units, so that was not done either. These paths
-  need an allowance that grows with the logic on each side, or a register in
-  the RTL, and neither has been tried. A unit with a wide clock tree may also
+  A larger allowance does not fit the period: at 300 ps, 121 endpoints of
+  the update engine's free counts fall up to 336.8 ps short, on paths that
+  run combinationally from the register block through the search arbiter and
+  the write stage into the free counts. Holding every crossing back to at
+  least 20% of the period leaves 23 of them up to 50.5 ps short. These paths
+  need a register in the RTL, or an allowance that grows with the logic on
+  each side, and neither has been tried. A unit with a wide clock tree may also
   fail its output budgets.
 - The space unit's layout misses hold at BC by 1.3 ps on the registered
   output `region_free_o[0]`, which hold repair left 2.4 ps short of its
