@@ -611,7 +611,7 @@ Each line gives the issue and its reason.
   (`make pnr-ila_update_engine_plan_stage`, `make pnr-ila_update_engine_order`).
   A larger allowance does not fit the period: at 300 ps, 121 endpoints of
   the update engine's free counts fall up to 336.8 ps short, on paths that
-  run combinationally from the register block through the search arbiter and
+  run combinationally through the register block, the search arbiter and
   the write stage into the free counts. Holding every crossing back to at
   least 20% of the period leaves 23 of them up to 50.5 ps short. These paths
   need a register in the RTL, or an allowance that grows with the logic on
