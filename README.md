@@ -562,7 +562,8 @@ completion FIFO reaches `cpl_o` 20.9 ps after its budget. In
 `ila_update_engine_space` the registered output `region_free_o[0]` misses
 its hold budget at BC by 1.3 ps, because hold repair left it 2.4 ps short of
 its 10 ps margin ("unable to repair all hold checks within margin") and
-detailed routing took the rest. The units not in the table have no layout
+detailed routing took the rest. A second attempt with hold repaired to
+20 ps missed by 1.2 ps, so the unit keeps the common margin. The units not in the table have no layout
 with the current budgets yet.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
@@ -617,9 +618,13 @@ Each line gives the issue and its reason.
   need a register in the RTL, or an allowance that grows with the logic on
   each side, and neither has been tried. A unit with a wide clock tree may also
   fail its output budgets.
-- The space unit's layout misses hold at BC by 1.3 ps on the registered
-  output `region_free_o[0]`, which hold repair left 2.4 ps short of its
-  10 ps margin (`make pnr-ila_update_engine_space`, first attempt).
+- The free counts (`ila_update_engine_space`) miss hold at BC on the
+  registered output `region_free_o[0]` in both attempts, by 1.3 ps with hold
+  repaired to 10 ps and by 1.2 ps with hold repaired to 20 ps. Hold repair
+  reports that it cannot bring that output to its margin, and detailed
+  routing takes the few picoseconds it leaves. The best figure is -1.2 ps
+  (`make pnr-ila_update_engine_space` with `HOLD_SLACK_MARGIN=20`). The
+  cause was not traced further.
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
   reset net is buffered only in placement. Paths from the reset into logic
