@@ -11,9 +11,9 @@ never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
 corruption or hang is known, but the units are being laid out again with port
-budgets that add up to the period on every path between units, and most of
-them have no layout with those budgets yet (see the layout results and the
-known issues).
+budgets that add up to the period on every path between units. Several of
+them fail those budgets, and several have no layout with them yet (see the
+layout results and the known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
