@@ -157,15 +157,18 @@ if {[llength $failures] > 0} {
 }
 
 # a crossing's time: the latest arrival at its loads in another region, or at an output
+# A constant crossing, which only a tie cell drives, is taken to settle by the hold budget.
 proc crossing_time {net_name unit inside} {
   if {[dict exists $::reset_names $net_name]} {
     return [arrival [lindex $::reset_drivers 0]]
   }
   lassign [dict get $::net_loads $net_name] loads outputs
   set time ""
+  set reached 0
   foreach load $loads {
     set here [expr {[region_of $load] eq $unit}]
     if {$here == $inside} {
+      set reached 1
       set value [arrival $load]
       if {$value ne "" && ($time eq "" || $value > $time)} {
         set time $value
@@ -174,6 +177,7 @@ proc crossing_time {net_name unit inside} {
   }
   if {!$inside} {
     foreach output $outputs {
+      set reached 1
       set value [port_arrival $output]
       if {$value eq ""} {
         continue
@@ -183,6 +187,9 @@ proc crossing_time {net_name unit inside} {
         set time $value
       }
     }
+  }
+  if {$time eq "" && $reached} {
+    set time 44.0
   }
   return $time
 }

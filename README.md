@@ -552,19 +552,25 @@ at times simulations.
 |---|---|---|---|---|---|---|---|---|---|---|
 @ROWS@
 
-Three of the units laid out so far fail, each at its first attempt with these
-budgets. In `ila_update_engine_plan_stage` the free count of the region
+Every failing setup path runs from a port or a RAM through logic to an output
+port, where layout adds more than the 100 ps that the crossing allowance
+leaves after the setup uncertainty (see the known issues). In
+`ila_update_engine_plan_stage` the free count of the region
 (`region_free_i`) reaches `hdr_accept_o` through a comparison of 15 majority
-stages. The budgets give that path 451.7 ps after the setup uncertainty, its
-synthesized delay and 100 ps, and in layout it takes 764.0 ps, so setup fails
-at WC by 312.3 ps. In `ila_update_engine_order` the read multiplexer of the
-completion FIFO reaches `cpl_o` 20.9 ps after its budget. In
+stages, which the budgets give 451.7 ps and which takes 764.0 ps in layout.
+In `ila_update_engine_links` the read data of a link RAM reaches `next_o`
+302.2 ps late at WC and 46.2 ps late at BC. In `ila_write_slots` the set bit
+of the bank marker (`bank_marker_i`) steers the staged entries onto
+`bank_write_pattern_o` 36.9 ps late, in `ila_update_engine_order` the read
+multiplexer of the completion FIFO reaches `cpl_o` 20.9 ps late, and in
+`ila_cmd_if` the path from `cmd_tvalid_i` to `busy_o` is 7.6 ps late. In
 `ila_update_engine_space` the registered output `region_free_o[0]` misses
 its hold budget at BC by 1.3 ps, because hold repair left it 2.4 ps short of
 its 10 ps margin ("unable to repair all hold checks within margin") and
 detailed routing took the rest. A second attempt with hold repaired to
-20 ps missed by 1.2 ps, so the unit keeps the common margin. The units not in the table have no layout
-with the current budgets yet.
+20 ps missed by 1.2 ps, so the unit keeps the common margin. Every other
+row is a first attempt. @MORE@The units not in the table have no layout with
+the current budgets yet.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
