@@ -611,11 +611,14 @@ Each line gives the issue and its reason.
   and no driving cell, load or clock uncertainty, so they are not kept.
 - The crossing allowance of `make budgets` is a fixed 200 ps, of which
   100 ps is left for what layout adds to a unit's side of a path. That is
-  too little where a unit has long logic between its port and its flops or
-  another port: the plan stage's path from `region_free_i` to `hdr_accept_o`
-  grows from its synthesized delay to 764.0 ps in layout and fails setup by
-  312.3 ps, and the order queue's FIFO read multiplexer fails by 20.9 ps
-  (`make pnr-ila_update_engine_plan_stage`, `make pnr-ila_update_engine_order`).
+  too little where a unit has logic between a port or a RAM and an output
+  port. Five units fail setup that way at their first attempt
+  (`make pnr-<unit>`): the plan stage by 312.3 ps (`region_free_i` to
+  `hdr_accept_o`, 764.0 ps in layout), the neighbour links by 302.2 ps (a
+  link RAM's read data to `next_o`), the write slots by 36.9 ps
+  (`bank_marker_i` to `bank_write_pattern_o`), the order queue by 20.9 ps
+  (the completion FIFO's read multiplexer to `cpl_o`) and the command
+  interface by 7.6 ps (`cmd_tvalid_i` to `busy_o`).
   A larger allowance does not fit the period: at 300 ps, 121 endpoints of
   the update engine's free counts fall up to 336.8 ps short, on paths that
   run combinationally through the register block, the search arbiter and
