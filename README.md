@@ -550,7 +550,19 @@ at times simulations.
 
 | Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-@ROWS@
+| `ila_search_arbiter` | whole | 4,035 | 497 | +17.8 | +57.5 | +114.9 | +2.6 | 0 | 5 min | pass |
+| `ila_result_queue` | whole | 10,887 | 1,593 | -26.4 | +29.8 | +86.9 | +21.9 | 0 | 18 min | fail |
+| `ila_cmd_if` | whole | 8,008 | 1,040 | -7.6 | +24.6 | +100.3 | +4.2 | 0 | 10 min | fail |
+| `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass |
+| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 16,924 | 2,407 | -36.9 | +54.0 | +78.0 | +14.7 | 0 | 28 min | fail |
+| `ila_rule_expander_gen` | submodule | 6,631 | 888 | +35.4 | +29.4 | +124.7 | +4.5 | 0 | 10 min | pass |
+| `ila_update_engine_plan_stage` | submodule | 10,074 | 1,168 | -312.3 | +33.1 | +68.3 | +0.8 | 0 | 12 min | fail |
+| `ila_update_engine_order` | submodule | 5,363 | 733 | -20.9 | +13.0 | +126.4 | +6.6 | 0 | 9 min | fail |
+| `ila_update_engine_space` | submodule | 5,202 | 611 | +25.5 | +30.5 | +118.6 | -1.3 | 0 | 10 min | fail |
+| `ila_update_engine_links` | submodule, 8 RAM macros | 11,791 | 27,752 | -302.2 | +98.4 | -46.2 | +21.8 | 0 | 14 min | fail |
+| `ila_write_delay` | `ila_delay`, 9 bits, 3 stages | 179 | 21 | +34.7 | +24.5 | +133.8 | +11.0 | 0 | 2 min | pass |
+| `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 331 | 45 | +26.1 | +25.6 | +127.2 | +11.9 | 0 | 2 min | pass |
+| `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass |
 
 Every failing setup path runs from a port or a RAM through logic to an output
 port, where layout adds more than the 100 ps that the crossing allowance
@@ -568,9 +580,14 @@ multiplexer of the completion FIFO reaches `cpl_o` 20.9 ps late, and in
 its hold budget at BC by 1.3 ps, because hold repair left it 2.4 ps short of
 its 10 ps margin ("unable to repair all hold checks within margin") and
 detailed routing took the rest. A second attempt with hold repaired to
-20 ps missed by 1.2 ps, so the unit keeps the common margin. Every other
-row is a first attempt. @MORE@The units not in the table have no layout with
-the current budgets yet.
+20 ps missed by 1.2 ps, so the unit keeps the common margin. The result
+queue's row is its second run. Its first used a table that left its constant
+inputs at the default budgets and failed on one of them, and it now fails by
+26.4 ps on its FIFO read multiplexer into `result_tdata_o`. Every other row
+is a first attempt with that earlier table, which differs from the current
+one only in the constant crossings, now settled by 44 ps. None of the ports
+on the failing paths above is among them. The units not in the table have no
+layout with the current budgets yet.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -612,13 +629,15 @@ Each line gives the issue and its reason.
 - The crossing allowance of `make budgets` is a fixed 200 ps, of which
   100 ps is left for what layout adds to a unit's side of a path. That is
   too little where a unit has logic between a port or a RAM and an output
-  port. Five units fail setup that way at their first attempt
+  port. Six units fail setup that way
   (`make pnr-<unit>`): the plan stage by 312.3 ps (`region_free_i` to
   `hdr_accept_o`, 764.0 ps in layout), the neighbour links by 302.2 ps (a
   link RAM's read data to `next_o`), the write slots by 36.9 ps
   (`bank_marker_i` to `bank_write_pattern_o`), the order queue by 20.9 ps
   (the completion FIFO's read multiplexer to `cpl_o`) and the command
-  interface by 7.6 ps (`cmd_tvalid_i` to `busy_o`).
+  interface by 7.6 ps (`cmd_tvalid_i` to `busy_o`). The result queue fails by
+  26.4 ps (its FIFO read multiplexer to `result_tdata_o`) at its second run,
+  the first having used budgets that left its constant inputs at the defaults.
   A larger allowance does not fit the period: at 300 ps, 121 endpoints of
   the update engine's free counts fall up to 336.8 ps short, on paths that
   run combinationally through the register block, the search arbiter and
