@@ -1,9 +1,9 @@
 PNR_DIR := $(abspath $(BUILD)/pnr)
 PNR_THREADS ?= 4
 
-# The TCAM macro has no layout view, so the block is laid out unit by unit. The
-# range encoder has no clock and is laid out inside the key builder. The rule expander
-# (about 62,000 cells) is laid out as its three submodules.
+# The TCAM macro has no layout view, so the block is laid out unit by unit. The range encoder
+# has no clock and is laid out inside the key builder. The rule expander is too large to lay out
+# whole and is laid out as its three submodules.
 PNR_UNITS ?= ila_key_builder ila_search_arbiter ila_match_resolver ila_action_fetch \
 	ila_result_queue ila_cmd_if ila_reg_block ila_rule_expander_gen ila_rule_expander_buffer \
 	ila_rule_expander_emit ila_update_engine_map ila_update_engine_write_stage \

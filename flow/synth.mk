@@ -4,8 +4,8 @@ SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_DESIGN)/base
 SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_DESIGN)/base
 SYNTH_THREADS ?= 2
 export ILA_PORT_BUDGETS ?= $(CURDIR)/syn/port_budgets.tcl
-# Units above about 1,000 NAND2 equivalents stay modules and ABC maps each on its own. ABC did not
-# finish the flattened top in over an hour.
+# Units above about 1,000 NAND2 equivalents stay modules and ABC maps each on its own, because
+# ABC is too slow on the flattened top.
 SYNTH_HIERARCHICAL ?= 1
 ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	RTL_FILE_LIST=$(abspath $(RTL_F))

@@ -1,14 +1,8 @@
-# Port budgets of the laid-out units, derived from the synthesized top (make budgets).
-#
-# Every net that crosses from one unit to another, or to or from the glue of the top, a TCAM
-# bank or an output of the block, is given 200 ps on top of its synthesized delay: the 100 ps of
-# setup uncertainty that each side's run holds back and 100 ps for the wires and buffers of
-# layout. With those delays annotated, the latest arrival of a crossing net at its loads is the
-# time by which the driving unit must deliver it and from which the receiving unit may use it.
-# It is the latest over every path through the net, so a unit that passes a signal through
-# keeps 200 ps beyond its own delay, and the two budgets of every path add up to the period
-# wherever the annotated top meets setup, which this script reports.
-
+# Every net that crosses between units, to or from the glue of the top, a TCAM bank or an output
+# of the block gets 200 ps on top of its synthesized delay. That is the 100 ps of setup
+# uncertainty that each side's run holds back and 100 ps for the wires and buffers of layout.
+# The latest arrival of a crossing net at its loads is then the budget of both units, so a unit
+# that passes a signal through keeps 200 ps beyond its own delay.
 set crossing_delay 200
 
 foreach library $::env(BUDGET_LIBS) {

@@ -15,8 +15,7 @@ export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 export ILA_PORT_BUDGETS ?= $(PROJECT_DIR)/syn/port_budgets.tcl
 
-# The units that make budgets gives port budgets to stay modules of the synthesized top, the
-# small ones among them too.
+# units of make budgets stay modules of the synthesized top, the small ones too
 ifeq ($(DESIGN_NAME),ila_top)
 export SYNTH_KEEP_MODULES = ila_search_arbiter$$ila_top.u_search_arbiter \
 	ila_result_queue$$ila_top.u_result_queue \
@@ -53,8 +52,8 @@ export MACRO_PLACE_HALO = 2 2
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 # Detailed routing moves hold slack by a few picoseconds against the global-route estimate that
-# the last repair sees (0.3 ps short on a registered output of the marker chain), so hold is
-# repaired to 10 ps. The RAM units raise this in their floorplan files.
+# the last repair sees, so hold is repaired to 10 ps. The RAM units raise this in their floorplan
+# files.
 export HOLD_SLACK_MARGIN = 10
 export PRE_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl

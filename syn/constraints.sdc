@@ -1,13 +1,3 @@
-# Clock and port budgets of every unit and of the whole top.
-#
-# A net that crosses between units is valid at the time given for it in syn/port_budgets.tcl,
-# which make budgets derives from the synthesized top. The driving unit's output delay is the
-# rest of the period and the receiving unit's input delay is that time, so the two budgets of a
-# path add up to the period. A port that the table leaves out gets 20% of the period for the
-# input and 80% for the output, the split of a flop-to-flop path, and the block's inputs get
-# the 20% as well. For hold, an output must not change until 44 ps after the edge
-# (output_min -44) and an input is taken to change no earlier than that (input_min 44).
-# syn/pnr_hold.tcl sets the same budgets again against the clock tree after CTS.
 set clk_period 2222
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
@@ -25,7 +15,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 5 [all_outputs]
 set_load 50 [get_ports -quiet search_key_o*]
 
-# port delays, against the ideal clock edge or, with -reference_pin, against a clock pin
+# Port delays, against the ideal clock edge or, with -reference_pin, against a clock pin. A
+# crossing net is valid at its time in syn/port_budgets.tcl, which is the receiving unit's input
+# delay, and the driving unit's output delay is the rest of the period, so the two budgets of a
+# path add up to the period. A port that the table leaves out, and every input of the block, gets
+# the 20% and 80% split of a flop-to-flop path. For hold, an output must not change until 44 ps
+# after the edge and an input is taken to change no earlier.
 proc ila_port_delays {args} {
   set period [get_property [get_clocks core_clock] period]
   set inputs [all_inputs -no_clocks]

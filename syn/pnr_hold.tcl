@@ -1,13 +1,9 @@
-# Timing repair after the clock tree is built, sourced before CTS and before global route.
-#
-# Port delays are budgets against the flops of the neighbouring units, which hang off the same
-# balanced clock tree as this unit's own. Before the tree exists every clock pin is ideal, so
-# the delays of constraints.sdc are taken from the clock edge itself. Once the tree is built,
-# they are referenced to the clock pin of this unit's earliest-clocked flop, RAM macros aside
-# because a neighbour launches from a flop. An input then launches no earlier than the earliest
-# flop here, instead of a whole insertion delay before every capturing flop, and an output is
-# captured at the same point. Taking the earliest flop keeps the input hold check and the output
-# setup check at their harder side. The budgets themselves do not change.
+# The neighbouring units launch and capture from flops on the same balanced clock tree, so once
+# the tree is built every timing repair references the port budgets to the clock pin of this
+# unit's earliest-clocked flop instead of the ideal edge. A registered input then needs hold
+# buffers only for the skew of the tree, not its whole insertion delay. RAM macros are left out
+# because a neighbour launches from a flop, and the earliest flop keeps the input hold check and
+# the output setup check at their harder side.
 
 # The flow clears SDC_FILE after floorplan, so the budgets are read from beside this script.
 set ::ila_budget_file [file join [file dirname [file normalize [info script]]] constraints.sdc]

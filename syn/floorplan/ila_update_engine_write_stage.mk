@@ -2,10 +2,10 @@
 # rule bits, which nothing but an assertion reads, so synthesis removes its macros. The other
 # 20 stand in two rows of five columns, each column holding the four macros of one slice as two
 # facing pairs (parts 0 and 1 above, parts 2 and 3 below). A script places them, because the
-# macro placer did not finish the earlier 19 macros in 13 minutes. The die is the macro field
-# and a strip along the top for the pins and the rest of the logic, and no larger, because the
-# detailed router's memory grows with the die. The core ends 5.6 um past the last column, so
-# the M5 stripe pair there crosses the rows of that gap well inside their ends.
+# macro placer is too slow on this many macros. The die is the macro field and a strip along the
+# top for the pins and the rest of the logic, and no larger, because the detailed router's memory
+# grows with the die. The core ends 5.6 um past the last column, so the M5 stripe pair there
+# crosses the rows of that gap well inside their ends.
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 269 373
 export CORE_AREA = 1.08 1.08 267.92 371.92
@@ -15,10 +15,8 @@ export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_sta
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-345 -exclude right:0-345
 
-# Most flops sit in the channels between the macros, as in the action fetch and the neighbour
-# links, where clusters of 10 sinks within 20 um cut the skew. On the earlier die, 993 um wide,
-# the same clusters left a leaf cluster of the top strip on a wire of about 330 um and a hold
-# violation that repair could not close.
+# Most flops sit in the channels between the macros, so clusters are held to 10 sinks within
+# 20 um as in the action fetch and the neighbour links.
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
 

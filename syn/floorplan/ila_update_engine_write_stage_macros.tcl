@@ -3,8 +3,7 @@ set channel 10.0
 # The M5 power stripes stand 5.4 um apart. At a column pitch of 51.84 um the columns take only
 # five positions against them, and from a 3.15 um edge gap none of these leaves a stripe across
 # the end of a macro's M4 supply pins or of a channel row, where the power grid can place no
-# via. The plain pitch of 51.66 um left two macros short of those vias, and a 3 um gap left the
-# first stripe of many channel rows unconnected.
+# via.
 set edge_gap 3.15
 set column_pitch 51.84
 set parts {0 1 2 3}
@@ -38,10 +37,10 @@ if {2 * $width + $channel > $column_pitch} {
 }
 
 # Every pin of fakeram7_2048x39 is on M4 at 1.776 um steps from 0.06 um, so a macro whose
-# origin lies on a multiple of the M4 pitch has every pin on a track. The upper row is set a
-# pitch-rounded macro height and row gap above the lower one for that reason. With the rows
-# touching, the wire of each upper macro's lowest read pin stayed within M4 spacing of the
-# macro below, and detailed routing kept those ten violations through every later pass.
+# origin lies on a multiple of the M4 pitch has every pin on a track, and both rows start on
+# that pitch. The rows stand 2.4 um apart, because with the rows touching the wire of each upper
+# macro's lowest read pin lies within M4 spacing of the macro below, which detailed routing
+# cannot clear.
 set row_gap 2.4
 set pitch [[[ord::get_db_tech] findLayer M4] getPitchY]
 set lower [expr {[ord::microns_to_dbu [expr {$core_y + $edge_gap}]] + $pitch - 1}]
