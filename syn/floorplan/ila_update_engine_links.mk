@@ -9,12 +9,12 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macr
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
 
 # The flops sit in the narrow channels between the macros, where the default clusters of up to
-# 30 sinks over 50 um gave 192 ps of skew. Clusters of 10 sinks within 20 um bring it down to
-# 113 ps on the same placement.
+# 30 sinks over 50 um let a level buffer drive leaves on the far side of a macro, so clusters
+# are held to 10 sinks within 20 um.
 export CTS_CLUSTER_SIZE = 10
 export CTS_CLUSTER_DIAMETER = 20
 
-# The RAM inputs come straight from flops against the RAM's 50 ps hold time. Once routed, the
-# flop clocks arrive 30 to 50 ps earlier than on the global-route estimate but the RAM clocks only
-# about 30 ps earlier, so hold repair is asked for 50 ps of slack to stay ahead of the change.
+# The RAM inputs come straight from flops against the RAM's 50 ps hold time, and detailed
+# routing moves the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps
+# of slack.
 export HOLD_SLACK_MARGIN = 50
