@@ -321,11 +321,6 @@ change as a delete is planned, as the commit change of each moved block is
 taken and at an insert's bookkeeping. Reset empties both stages and the order
 queue.
 
-On the churn workload the unit measures 101.0 to 136.6 cycles per command on
-ten seeds (``make test-update_engine_rate``), against the 450 of the
-specification's target. An insert there costs 42.3 to 57.7 entry writes on
-average, most of them moves, in 9.0 to 12.3 write slots.
-
 Commands and registers
 ----------------------
 

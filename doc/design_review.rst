@@ -1,17 +1,8 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work, from the requirements
-and the plan alone and apart from its design. Each finding
-below was shown with a concrete failing case, and the plan was fixed before
-the RTL was written. A second reading of the plan later added D1 to D3. The
-command overlap of the update engine, which plans a command while the previous
-insert writes, was reviewed the same way before its RTL was written and added
-O1 to O4. A reading of the specification against the RTL added A1, which was
-fixed in the RTL and shown failing on the earlier RTL. The interleaved order
-and the wide write slots were reviewed the same way before their RTL was
-written and added I1 and I2. The last column names the test or run that
-covers the case.
+Each row gives a failing case found in review of the plan or, for A1, of the
+RTL against the specification, with its fix and the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -85,21 +76,12 @@ covers the case.
        rate falls below one million a second.
      - serious
      - Each block of a chain moves once by its full displacement, with
-       min(d, m) writes and one commit change. Measured on the churn, placing
-       every rule in the middle of its gap and always taking the shortfall
-       from above still cost 120 to 450 moves per insert, because free
-       entries drifted to one end of the region. A rule is now placed near its
-       own rule number, and a chain takes the cheaper of the upward and
-       downward split, which brought an insert to 42.8 to 56.8 entry writes
-       on average on the five seeds that ``make test-update_engine_rate`` ran
-       before write slots carried several entries.
-     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``.
-       A moved block is now costed and written in write slots of up to one
-       entry per bank, and the planner compares the two splits by slots. The
-       rate test runs the churn on ten seeds and prints, for each, the cycles
-       per command and the write slots and entry writes per insert: 101.0 to
-       136.6 cycles per command, against 355.4 to 483.2 with one entry per
-       slot on the same seeds.
+       min(d, m) entry writes in write slots of up to one entry per bank and
+       one commit change. A rule is placed near its own rule number, which
+       keeps the free entries spread over the region, and a chain takes the
+       upward or the downward split, whichever costs fewer write slots
+       (upward on a tie).
+     - ``make test-top_churn_s1`` to ``_s3``, ``make test-update_engine_rate``
    * - R7
      - The 16-entry ordering proof at full key and action widths and 16-cycle
        write spacing does not finish.
@@ -182,14 +164,12 @@ covers the case.
      - In the churn, inserts and deletes alternate. A delete that holds the
        plan stage and a buffer bank until the previous insert commits hides
        only its own short planning, and the next insert's planning still
-       idles the write slots. The estimate of the gain also took the
-       450-cycle target as the cycle count.
+       idles the write slots.
      - moderate
      - A delete takes no buffer bank. Once planned it applies its bookkeeping
        and waits, like a refusal, in a queue of commit changes and
        completions that drains in command order, so the next insert is
-       planned while the previous one writes. The gain is measured on the
-       churn before and after the change, not derived.
+       planned while the previous one writes.
      - ``make test-update_engine_rate`` (ten seeds), ``make
        test-top_churn_s1`` to ``_s3``,
        ``make test-update_engine`` (cases cplfull_insert_delete_insert and
@@ -202,9 +182,8 @@ covers the case.
        banks report the entry of profile 1 that the previous lookup hit.
      - serious
      - The resolver carries each lookup's bank enables with it and clears the
-       hit of every bank outside the lookup's region after the bank's own
-       reduction. An unsearched bank's output may be anything. The fix of I2
-       later moved the mask ahead of every reduction.
+       hit of every bank outside the lookup's region before any reduction
+       (I2). An unsearched bank's output may be anything.
      - ``make test-match_resolver`` (random enables, unsearched banks giving
        zeros, ones, random or held vectors), ``make
        test-top_region_isolation`` (``+tcam_idle=hold``), ``make
@@ -243,7 +222,7 @@ covers the case.
        Bank 5 is not searched and holds its last hit vector, with entry 0 set
        on a committed rule of profile 1. A lookup of profile 0 that hits entry
        1 of bank 2 is reduced in group 0 to entry 0 of bank 5 and returns
-       profile 1's action. The proofs had one region and could not show it.
+       profile 1's action.
      - serious
      - The resolver stays bank-major. Each bank has its own commit slice, and
        its region mask is applied before any reduction. The last stage picks

@@ -545,12 +545,8 @@ cycles on the same seed. The testbench draws its gaps and keys with
 ``$urandom``, which in Verilator shares its generator with the random initial
 state, so a build with other state draws another stream. That is the likely
 cause of the difference, and it was not traced further.
-The earlier RTL, with one entry per write slot, took 290,755 cycles for the
-same test and gave 11,205, 12,919, 3,045 and 278 results in the four change
-counts. Because commands now finish about three times sooner, fewer lookups
-fall inside each command's window, so every change count dropped, and all
-stay above their thresholds. A result counts once for each kind of change in
-its window. Results inside one command's move chain are held to the order of
+A result counts once for each kind of change in its window. Results inside
+one command's move chain are held to the order of
 its commit changes like any others. The count held inside a chain gives the
 results for which that order excluded another result of their key, which is
 how often a swapped or early commit change of a chain could have been caught.
@@ -637,13 +633,6 @@ or never checks it low.
      - 3
      - 1,171
      - 1,233
-
-Row ``f205`` of ``make faults-top`` lets a profile write take effect at once,
-so every write is answered two cycles after it is taken, which the window of
-2 to 10 cycles accepts. Run alone with the script of that target,
-``slot_profile_writes`` failed on the earliest-response check in cycle 25,561,
-on a write taken in cycle 25,559 after reads in cycles 25,554 and 25,556 had
-shown a commit change.
 
 Command latency at the top
 --------------------------
@@ -794,16 +783,13 @@ The completions of large inserts come closest to their limits. The insert of
 1,024 entries into one bank in ``interleave`` takes 1,024 write slots. Its
 completion was offered 16,599 cycles after the later of its last beat and the
 previous completion, which is 215 cycles beyond the 16 cycles of each slot,
-against the 316 cycles that the limit leaves for the rest. No pause before the first command since reset occurred in these runs.
-The other top-level cases have not been run with these checks yet.
+against the 316 cycles that the limit leaves for the rest. No pause before
+the first command since reset occurred in these runs. Every top-level test
+runs both checks in ``make test`` and in ``make coverage``, and the fractions
+of the cases not listed above were not recorded.
 
-The checks were shown to fail on a copy of the testbench with tightened
-limits, which was not kept. With 100 cycles in place of 316, ``back2back``
-failed in cycle 7,720 on the completion of an insert of 30 write slots,
-offered 585 cycles after the start of its limit, which was then 580 cycles.
-With the slot term also set to zero, it failed in cycle 158 on a completion
-still not offered at its limit of 109 cycles. With a pause limit of 60 cycles, it failed in
-cycle 122 on a header held from cycle 62.
+A copy of the testbench with the limit of each check tightened, run by hand
+outside any make target and not kept, failed on both checks.
 
 Traceability
 ------------
@@ -1585,9 +1571,8 @@ simulates every 8-bit range of every mode. ``make formal`` runs every task at
 full depth. On a shared 8-core machine under load it took 8,527 s with three
 jobs, 1,965 s of them held, and by process time most of it went to the
 ``cgfe1`` (2,571 s), ``srge`` (2,510 s) and ``prefix`` (1,079 s) tasks at 8
-bits. The times in the table above are process seconds of that run. On two
-idle cores ``make -j 2 formal-ci`` took 199 seconds of wall-clock time in the
-CI run of the README.
+bits. The times in the table above are process seconds of that run. In the
+CI run of the README, ``make formal-ci`` took 103 s.
 
 Every harness property is also a concurrent assertion of the same expression,
 and the Verilator tests ``expansion`` and ``ordering`` compile
@@ -1610,20 +1595,17 @@ generator's seed on the command line, for example::
 
 (the generator is ``dv/top/ila_top_cases.py``, ``dv/top/ila_slot_cases.py`` or
 ``dv/top/ila_chain_cases.py`` for the cases that name it in
-``dv/top/test.mk``). A sweep of 27 random
-top-level tests on ten new seeds each, 282 runs in all with the reruns, found
-no design fault. On the 30 new churn seeds the lowest command rate was
-2.41 million a second, the lowest lookup rate 0.9558 and the longest latency
-14 cycles. Nine runs failed in their case generator before simulation. In
-``slot_wrap`` the random insert sometimes moved too few blocks or hid a rule
-of its group entirely, and in ``full_churn`` an emptied region made the
-generator expect FULL where the budget check (BUDGET) comes first. Both
-generators were fixed, the fixes leave the case files of the CI seeds
-unchanged, and the failing seeds then passed. For many of the tests a new
-seed changes only actions, keys and expected results, not the commands, and
-under ``+always_ready`` the testbench seed changes only the initial state, so
-the sweep reached less than its run count suggests. It runs in no make
-target.
+``dv/top/test.mk``).
+
+A sweep of 27 random top-level tests, ``churn_s1`` to ``churn_s3`` among
+them, ran each test on ten seeds other than its CI seed. It was run by hand
+with command lines of the form above, outside any make target, and found no
+design fault. On the 30 churn seeds the lowest command rate was 2.41 million
+a second, the lowest lookup rate 0.9558 and the longest latency 14 cycles.
+For many of the tests a new seed changes only actions, keys and expected
+results, not the commands, and under ``+always_ready`` the testbench seed
+changes only the initial state, so for those tests the ten seeds reach less
+than their number suggests.
 
 Planted faults of the top-level tests
 -------------------------------------
@@ -1717,14 +1699,15 @@ engine's hold two completions. The engine's queue is full only while the
 interface's is full as well, apart from the cycle after a completion
 transfer, so four completions are waiting and no insert is left to commit.
 Only the engine's own test, which drives the engine's completion ready,
-can hold an insert's commit change for room (``c_commit_waits_for_room``). A
-copy in which that cover point was an assertion ran ``overlap_cplfull``,
-``hazard_profiles``, ``registers`` and ``slot_backpressure`` without firing.
-On a copy run by hand, ``f110`` fails ``test-update_engine`` in its
-overlap-only mode on the overflow check of the engine's completion queue.
+can hold an insert's commit change for room (``c_commit_waits_for_room``). On
+a copy in which that cover point was an assertion, run by hand with no make
+target, ``overlap_cplfull``, ``hazard_profiles``, ``registers`` and
+``slot_backpressure`` passed without firing it. On a copy run by hand with no
+make target, ``f110`` failed ``test-update_engine`` in its overlap-only mode on
+the overflow check of the engine's completion queue.
 
-Three rows were run once more by hand on copies, outside the make target,
-to find the check that sees them at the ports. With the assertions of the RTL
+Three rows were also run by hand on copies, with no make target, to find the
+check that sees them at the ports. With the assertions of the RTL
 compiled out, ``f107`` failed the result check of ``full_churn`` in cycle
 35,838. From a power-up state of zeros (``+verilator+rand+reset+0``),
 ``f109`` failed the result check of ``overlap_reset`` on the first lookup of
@@ -1823,28 +1806,25 @@ that lookups see is wrong.
        old entry of the farthest block above the gap after an earlier result
        had shown the first block below it moved
 
-Before the result check held results to the order of the commit changes
-inside a chain, ``f210`` survived ``hazard_gap_sides`` and also passed
-``hazard_full_pair``, ``exact_fill``, ``slot_backpressure``, ``full_churn``,
-``profile_soak`` and ``stress``. With the order check, ``hazard_gap_sides``
-(cycle 33,863), ``hazard_full_pair``, ``exact_fill`` and
-``slot_backpressure`` fail as well, each in a run by hand, and ``stress``
-still passes. ``hazard_chain_order`` was written for the order of a chain
-from the specification, and fifteen of its 21 chains move blocks on both sides
-of the gap, where ``hazard_gap_sides`` has one.
+The result check holds results to the order of the commit changes inside a
+chain, and ``hazard_chain_order`` kills ``f210`` in ``make faults-top``. It is
+the row's test because fifteen of its 21 chains move blocks on both sides of
+the gap, where ``hazard_gap_sides`` has one. In runs by hand on the faulty
+copy, outside any make target, ``hazard_gap_sides`` (cycle 33,863),
+``hazard_full_pair``, ``exact_fill`` and ``slot_backpressure`` failed as
+well, and ``stress`` passed. No run of the other tests on this row is recorded.
 
-One run of ``make faults-top MUTANT_JOBS=2`` on the final testbench killed
-19 rows and waived ``f110``, in 542 s and 963 s of processor time with ccache,
-on a machine that was also running two layouts and formal proofs. The cycles
-above are those of that run. Row ``f209`` first named ``slot_backpressure`` and survived it. The run was
-about 2% longer, but no check of the testbench looked at the beats after a
-header. ``intake_beats`` was written for it from the specification and kills
-it. Row ``f205`` first survived ``slot_profile_writes``, ``write_offset``,
-``interleave``, ``profile_wait`` and ``registers``, because the testbench
-checked only that a profile write is answered within 2 to 10 cycles, and the
-faulty copy answered every write after exactly 2. The polled ``STATUS``
-checks of `Profile write waits at the top`_ were written for it from the
-specification and kill it.
+One run of ``make faults-top MUTANT_JOBS=2`` killed 19 rows and waived
+``f110``, in 542 s and 963 s of processor time with ccache, on a machine that
+was also running two layouts and formal proofs. The cycles above are those of
+that run.
+
+Row ``f209`` names ``intake_beats`` because it is the one test that checks the
+beats after the header of a fourth command in progress. Row ``f205`` names
+``slot_profile_writes``, which polls ``STATUS`` under ``+status_poll``. Its
+fault answers every profile write exactly two cycles after it is taken, which
+the window of 2 to 10 cycles accepts, and only the earliest-response check of
+`Profile write waits at the top`_ sees it.
 
 Coverage
 --------
@@ -1977,7 +1957,4 @@ tests passed.
 
 ``make coverage`` is the instrumented run of the whole test list followed by
 the report. It prints the same pass and fail count as ``make test`` and can
-stand in its place, so a flow that runs it runs every test once. On the
-earlier RTL the instrumentation cost about 45% more processor time than
-``make test`` (22.8 against 15.4 minutes of user and system time on a run of
-31 tests, both with ``JOBS=2 TEST_JOBS=2`` on a shared machine).
+stand in its place, so a flow that runs it runs every test once.
