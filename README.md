@@ -165,24 +165,22 @@ and OpenROAD.
 empty HOME, on all eight cores of a machine that was also running two
 layouts of four threads each. It passed in 792 s (13 minutes), with all 81
 tests passing and every line, branch and cover point of the RTL covered. The
-coverage run, which builds and runs every test, sets the time. The earlier
-run held to two idle cores (`taskset -c 0,1`, so `nproc` gave 2 and CI ran
-two jobs) took 1,865 s (31 minutes), on RTL and tests before the command
-latency checks of the top-level testbench were added, and was not repeated.
+coverage run, which builds and runs every test, sets the time.
 
-| Stage | Eight cores beside two layouts | Two idle cores, earlier tests |
-|---|---|---|
-| lint | 6 s | 7 s |
-| elab | 13 s | 14 s |
-| `make formal-ci` | 103 s | 199 s |
-| mutants | 196 s | 580 s |
-| `make gls-rtl` | 16 s | 29 s |
-| coverage run | 458 s | 1,036 s |
-| Total | 792 s | 1,865 s |
+| Stage | Time |
+|---|---|
+| lint | 6 s |
+| elab | 13 s |
+| `make formal-ci` | 103 s |
+| mutants | 196 s |
+| `make gls-rtl` | 16 s |
+| coverage run | 458 s |
+| Total | 792 s |
 
-`make formal-ci` now proves the four bounded ordering tasks a few cycles
-short of the depths of `make formal` and leaves the 8-bit chunk-2 expansion
-tasks to `make formal` (see the known issues). Every coverage build links one
+`make formal-ci` proves the four bounded ordering tasks a few cycles short of
+the depths of `make formal`, and leaves the atomicity task and the 8-bit
+expansion tasks of the chunk-1 and chunk-2 modes to `make formal` (test plan,
+Formal proofs). Every coverage build links one
 copy of the Verilator runtime, compiled before the tests. The mutant copies
 build with ccache and one object per generated file, and the update engine's
 rows run its test in the overlap-only mode (see the mutant section).
@@ -204,42 +202,34 @@ the specification fixes, on three seeds of 1,000 commands each after the fill.
 | CGFE at chunk 1 against SRGE | exactly the same strings | the same on every 8-bit range | `make test-rule_expander_w8`, `make test-model` |
 | First match under updates | equal to the rule set before or after each committed update, in commit order | every result of every top-level test within the versions its window allows and never before the state of the result before it, where every commit change of a move chain is a state of its own, among them the 17,598 results of `make test-top_stress`, whose keys are aimed mostly at rules being inserted, moved or deleted | every top-level test, `make test-top_stress` |
 
-The command rate was set by the move writes of the placement while a write
-slot carried one entry. With the priority order interleaved across a region's
-banks, a slot carries up to one entry per bank, and the same churn needs four
-to five times fewer slots. The tables below give the figures of the earlier
-RTL (one entry per slot, chains costed in entry writes) and of the
-current RTL on the same seeds. On the top-level churn the model and the
+The priority order is interleaved across a region's banks, so a write slot
+carries up to one entry per bank. On the top-level churn the model and the
 testbench count the write slots, and the testbench fails when the slots seen
 at the lookup port differ from the model's.
 
-| Seed | Before: cycles per command | Before: entry writes per insert | Now: cycles per command | Now: write slots per insert | Now: entry writes per insert |
-|---|---|---|---|---|---|
-| `make test-top_churn_s1` | 446.9 | not printed | 130.2 | 11.74 | 55.78 |
-| `make test-top_churn_s2` | 339.7 | not printed | 106.0 | 8.09 | 36.56 |
-| `make test-top_churn_s3` | 370.2 | not printed | 110.1 | 9.10 | 43.34 |
+| Make target | Cycles per command | Write slots per insert | Entry writes per insert |
+|---|---|---|---|
+| `make test-top_churn_s1` | 130.2 | 11.74 | 55.78 |
+| `make test-top_churn_s2` | 106.0 | 8.09 | 36.56 |
+| `make test-top_churn_s3` | 110.1 | 9.10 | 43.34 |
 
-| Seed of `make test-update_engine_rate` | Before: cycles per command | Before: entry writes (= slots) per insert | Now: cycles per command | Now: write slots per insert | Now: entry writes per insert |
-|---|---|---|---|---|---|
-| 11 | 477.3 (fails) | 56.8 | 136.6 | 12.14 | 56.44 |
-| 23 | 355.4 | 43.2 | 101.1 | 9.11 | 42.71 |
-| 37 | 356.2 | 42.8 | 101.0 | 8.98 | 43.54 |
-| 41 | 405.0 | 48.1 | 114.5 | 10.13 | 47.62 |
-| 53 | 420.3 | 49.6 | 124.6 | 10.91 | 49.28 |
-| 61 | 453.9 (fails) | 54.7 | 126.6 | 11.36 | 53.32 |
-| 73 | 398.3 | 47.0 | 112.6 | 9.94 | 46.34 |
-| 89 | 474.7 (fails) | 57.4 | 135.1 | 12.31 | 57.72 |
-| 97 | 483.2 (fails) | 57.9 | 130.2 | 11.74 | 55.33 |
-| 101 | 367.5 | 42.9 | 106.3 | 9.20 | 42.29 |
+| Seed of `make test-update_engine_rate` | Cycles per command | Write slots per insert | Entry writes per insert |
+|---|---|---|---|
+| 11 | 136.6 | 12.14 | 56.44 |
+| 23 | 101.1 | 9.11 | 42.71 |
+| 37 | 101.0 | 8.98 | 43.54 |
+| 41 | 114.5 | 10.13 | 47.62 |
+| 53 | 124.6 | 10.91 | 49.28 |
+| 61 | 126.6 | 11.36 | 53.32 |
+| 73 | 112.6 | 9.94 | 46.34 |
+| 89 | 135.1 | 12.31 | 57.72 |
+| 97 | 130.2 | 11.74 | 55.33 |
+| 101 | 106.3 | 9.20 | 42.29 |
 
-The before figures of the engine were measured with the earlier RTL's
-engine and testbench on the same seeds, outside the repository, and the
-before figures of the top-level churn are those of the earlier RTL, with one
-entry per write slot.
 Inserts and deletes alternate, so an insert has about twice the cycles per
 command. At 16 cycles a slot, the slots take about 94 of the 130.2 cycles per
 command of `make test-top_churn_s1` and 65 of 106.0 on `_s2`, so the write
-slots still set most of the rate. The rest goes to the counting pass of the
+slots set most of the rate. The rest goes to the counting pass of the
 rule expander and the planner's walk where they are not hidden behind the
 previous insert's slots. Neither was timed on its own per command, so which of
 the two sets that remainder is not measured.
@@ -296,7 +286,7 @@ CI run above:
 |---|---|---|---|
 | Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 792 s on eight cores beside two layouts, and 1,865 s (31 minutes) on two idle cores before the latest top-level checks | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 792 s on eight cores beside two layouts | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
 | Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement (+505.7 ps inside the block), and the layout results below, where most units still wait for a layout with the current budgets | `make synth`, `make pnr-<unit>` |
 
@@ -390,13 +380,10 @@ buffers in layout. `make gls` passes on this netlist (below).
 
 The mutation run of the deliberate test bugs in `flow/mutants.tsv`
 (`make mutants`) kills 42 of its 43 rows, and one (m050 of the write slots)
-is waived with its reason in `flow/mutants_waivers.tsv`. For the interleaved
-order, six rows whose lines were gone left the table (among them the earlier
-waived row m039), the draw refilled the shares of the match resolver and the
-update engine, and `flow/mutants.py draw-file` added at least one row from
-every changed module. Three of the update engine's rows (m059 to m061) run
-against the top-level tests `top_slot_block_move`, `top_slot_wrap` and
-`top_churn_s1` and are killed there. Every row was committed before its run.
+is waived with its reason in `flow/mutants_waivers.tsv`. Three of the update
+engine's rows (m059 to m061) run against the top-level tests
+`top_slot_block_move`, `top_slot_wrap` and `top_churn_s1` and are killed
+there.
 
 Each row is applied to its own copy of the tree and runs its test there. Each
 test also runs once without a fault in the same build configuration, and a row
@@ -415,14 +402,12 @@ order. This was not traced further.
 The rows of the update engine's own test run it with `+overlap_only`, which
 ends the test after its first section, the overlap cases (about 48,000 of its
 2.5 million cycles). Every engine row is caught there, by a testbench check or
-an RTL assertion, by cycle 19,400 at the latest, and `make test` and the
-coverage run still run every section. The full test had caught them in the
-same section, so no row moved to another test or section.
+an RTL assertion, by cycle 19,400 at the latest, while `make test` and the
+coverage run go through every section.
 
 | Run | Wall time | Processor time | Rows |
 |---|---|---|---|
 | `make mutants MUTANT_JOBS=2` | 717 s | 1,539 s | 42 killed, m050 waived |
-| The same before, eight jobs, every row on its own -O1 build and the whole engine test | 2,092 s | not recorded | 42 killed, m050 waived |
 
 The two-job run was measured on an eight-core machine with a load of about
 15 from other jobs. Of its processor time, the builds and runs without a
@@ -432,17 +417,11 @@ took 34 s on average, half of it in Verilator itself, and a fault in another
 unit 8 s. Without ccache every mutant compiles its whole model, and that case
 has not been timed.
 
-Twenty further faults were planted by hand against the top-level tests, in
-the update engine, the commit path, the write slots, the register block, the
-key builder, the result queue, the search arbiter and the command intake
-(`dv/top/faults.tsv`, `make faults-top`, outside CI). One run killed 19 and
-waived one (f110) that no stimulus at the ports can tell from the RTL, in
-542 s on two jobs. Three rows had first survived, a profile write that does
-not wait for commit changes in flight, command beats held back behind a
-fourth header and a move chain whose lower side moves before its upper side
-(f210), and the checks that now kill them were written for them from the
-specification (`doc/verification.rst`, Planted faults of the top-level
-tests).
+A further 20 deliberate test bugs in `dv/top/faults.tsv` are aimed at the
+top-level tests, in the update engine, the commit path, the write slots, the
+register block, the key builder, the result queue, the search arbiter and the
+command intake. `make faults-top` kills 19 of its 20 rows and waives f110
+(test plan, Planted faults of the top-level tests).
 
 ## Layout and gate-level results
 
@@ -662,17 +641,16 @@ Each line gives the issue and its reason.
   read against the RTL, `ila_rule_expander_gen` in full, and no disagreement
   with the RTL was found. The test plan's rows for the unit testbenches were
   checked against each testbench's named checks and constants only, not line
-  by line, its formal section was not read against the harnesses, and the
-  figures of earlier runs (the stress counts, the cycles of the planted
-  faults, the coverage table and the proof times) were not reproduced.
+  by line, its formal section was not read against the harnesses, and its
+  recorded figures (the stress counts, the cycles of the planted faults, the
+  coverage table and the proof times) were not reproduced.
 - The write slots unit drives about 5,200 multiplexer selects from the set bit
   of the slot marker into the TCAM write pins. Synthesis times it with ideal
   wires (+1,071.8 ps alone), and its layout with the narrow key drives only
   1,104 of them, so the wire delay of the full tree is not measured.
-- The flow's CTS cannot be told to clock the RAM macros early on purpose. The
-  delay-buffer derate option of the installed `clock_tree_synthesis` is never
-  applied, and the macro clustering options left the tree unchanged, so the
-  RAM units rely on the hold margin instead.
+- CTS cannot be told to clock the RAM macros early, so the RAM units rely on
+  the hold margin. The delay-buffer derate option of the installed
+  `clock_tree_synthesis` is never applied.
 - The top modules of the rule expander (12,073 cells) and of the update
   engine (about 265 cells and the rule table RAM) are not laid out, because
   each is laid out as its submodules, and neither are the gates of `ila_top`
@@ -702,23 +680,11 @@ Each line gives the issue and its reason.
 - Known-value (X) checks run in no CI flow. Verilator simulates two states,
   so those checks are compiled out of Verilator builds, and they take effect
   only in a four-state simulator (the gate-level run in Icarus).
-- CI runs `make formal-ci`, which leaves out the chunk-1 and chunk-2
-  expansion modes at 8 bits (prefix 1,079 s, SRGE 2,510 s, CGFE at chunk 1
-  2,571 s, DIRPE and CGFE at chunk 2 52 s and 169 s of process time in
-  `make formal`) and proves those modes in
-  CI only at 4-bit fields. At 8 bits they run in `make formal`, and in CI
-  `make test-rule_expander_w8` simulates every 8-bit range of every mode.
-- A second renaming of names and comments, in the update engine, command
-  interface, register block, action fetch, result queue and top, was proven
-  equal to the earlier RTL by Yosys equivalence (`equiv_induct`) module by
-  module, except for the full-size rule map, whose proof did not finish in
-  30 minutes. The map is proven equal at the formal table size only, and its
-  text is token-for-token the earlier one after the renames.
-- Region isolation is proven only on the ordering harness's small table, with
-  two one-bank regions, to depth 29, and the exact result with two regions to
-  depth 25 (27 and 24 in CI). With two banks, the commit converter's
-  reciprocal multiply is exercised in the proofs only for regions of one or
-  two banks. Regions of three to eight banks are covered by simulation
+- The proofs are bounded and at reduced size, and `make formal-ci` runs some
+  of them short of the depths of `make formal` (test plan, Formal proofs and
+  Unchecked requirements). The expansion proof holds the emission port always
+  ready and accepts every header. Several fields, backpressure and refusals
+  are covered by simulation only, and so are regions of three to eight banks
   (`make test-match_resolver`, `make test-top_slot_full` and the other
   `slot_` tests).
 - The ordering proof ties the search arbiter's commit hold low, because its
@@ -738,38 +704,18 @@ Each line gives the issue and its reason.
 - `make faults-range_encoder`, which applies ten deliberate test bugs to
   copies of the range encoder and expects each to fire its own check in
   simulation and in the encoder proof, runs outside CI (about 10 minutes).
-- The ordering proofs are bounded (32 cycles for order, 25 for the exact
-  result and atomicity, 29 for the region check in `make formal`, and 28, 24
-  and 27 cycles in `make formal-ci`), keep two key bits free, use
-  fixed profiles and build the table from at most two slots of up to two
-  entries before the last checked lookup. A staging set is reused no earlier
-  than cycle 16, so no checked lookup sees the entries of a reused set. The
-  harness also lets one slot write into both one-bank regions, which the
-  update engine never does. At the CI depths the last four results of a burst
-  of 15 lookups and the first lookup that sees a second slot are not checked,
-  and only `make formal` reaches them. The expansion proof covers range
-  field 0 with the emission port always ready and every header accepted.
-  Larger tables, several fields, backpressure and refusals are covered by
-  simulation only.
-- The atomicity task (`make formal-ordering-atomic`, 710 s of process time in
-  `make formal`) runs outside CI,
-  because every property it checks also follows from the exact result that
-  the reference task checks in CI, there to depth 24. That was concluded by
-  reading the properties, not shown by a tool.
 - `make faults-top` runs outside CI. Each of its 20 planted faults runs
-  against one top-level test on one seed. Row f110, a commit change offered
-  without room for its completion, is waived, because the command interface's
-  limit of four commands keeps the engine's completion queue from filling
-  while an insert commits, so no stimulus at the ports tells it from the RTL.
-  `make test-update_engine` catches it.
+  against one top-level test on one seed, and row f110 is waived (test plan,
+  Planted faults of the top-level tests).
 - The top-level checker holds results to the order of the commit changes
   inside each move chain, but it ties no state to the cycles of the write
   slots, so a block's commit change made late in its chain, still in order,
   passes. A chain's order shows only through the keys whose winners it moves,
   the churn stress aims keys at up to three rules of each chain, and a move
-  that leaves a key's first matching entry in place shows nothing. With the
-  model's chain order reversed, 33 of the 59 top-level tests still pass, among
-  them `top_slot_block_move` and `top_hazard_move_every_cycle`, and
+  that leaves a key's first matching entry in place shows nothing. In a run
+  by hand on a copy of the model with the chain order reversed, outside any
+  make target, 33 of the 59 top-level tests passed, among them
+  `top_slot_block_move` and `top_hazard_move_every_cycle`, and
   `top_stress` passes with the planted fault `f210`, which
   `top_hazard_chain_order` catches. The specification allows two commit
   changes of one chain to be a few cycles apart, and whether a result of
@@ -784,29 +730,24 @@ Each line gives the issue and its reason.
 - The entry mirror stores each entry's rule, which only an assertion of the
   mover reads. At full size those 13 bits fit in the 19th column of 39-bit
   macros that the 704 bits of pattern and action need anyway, so they cost no
-  macro. With the narrow key of the write stage's layout, synthesis removes
-  the column that holds only rule bits.
+  macro.
 - Verilator 5.052 never counts a `case` item or an `if` arm that ends in a
   function `return`, so ten such points of `ila_rule_expander_gen` and
   `ila_update_engine_space` are excluded from coverage with that reason
   (`flow/coverage_exclusions.tsv`).
-- The rule expander counts the fields of a rule one after another, at about
-  two cycles per level of the recursion. The longest field in
-  `make test-rule_expander` took 97 cycles and the longest rule 166, and a
-  rule with three worst-case fields would take about 300. This is hidden
-  behind the write slots of the previous command only when that command takes
-  about ten slots or more with its moves.
-- The mutant table was drawn for the first time while the units were still
-  changing and committed after those runs. Every row drawn since was
-  committed before its run.
+- The rule expander counts fields one after another (up to 285 cycles per
+  command, design description, Command latency), which is hidden only behind
+  a previous command of about ten write slots or more.
+- The first rows of the mutant table were committed after their runs. Every
+  later row was committed before its run.
 - Mutants m041 to m043 are caught only by assertions on internal registers
-  of the planner. m042 and m043 keep their text at the lines to which the
-  slot costing moved them, where the same text stands twice in the planner.
-  Both set registers that the planner overwrites before it reads them, so no
-  check at the ports could tell them from the
-  RTL, and m041 differs at the ports only when a plan starts in the first
-  cycle after reset, which the engine never does. An equivalence proof of
-  m042 and m043 was started with SymbiYosys and stopped without a result.
+  of the planner. The text of m042 and m043 stands more than once in the
+  planner, and each row applies to the line it names. Both set registers
+  that the planner overwrites before it reads them, so no check at the ports
+  could tell them from the RTL, and m041 differs at the ports only when a
+  plan starts in the first cycle after reset, which the engine never does.
+  An equivalence proof of m042 and m043 was started with SymbiYosys and
+  stopped without a result.
 - Starting the expander's emission one cycle later is caught by no test. It
   is not a functional fault and shows only in the printed latency figure of
   `make test-rule_expander`.
