@@ -78,7 +78,9 @@ Tests
    * - ``test-action_fetch``, ``test-result_queue``, ``test-fifo``
      - Action reads beside write slots that write every part in one cycle,
        with the RAM model and with the macro tiling, in-order results under
-       stalls, queue flags
+       stalls, and the queue flags and head against a queue model at depths 1,
+       2, 3, 5 and 16, with push and pop in one cycle at every occupancy from
+       one entry to one short of full
    * - ``test-rule_expander``
      - Random 16-bit rules in all modes, the cross product, statuses,
        discard and back-to-back rules under backpressure, against the

@@ -11,6 +11,7 @@ module tb_fifo;
   int unsigned cycle = 0;
   logic [NumDepths-1:0] done;
   int unsigned checked[NumDepths];
+  int unsigned sparse[NumDepths];
 
   always #5 clk = ~clk;
 
@@ -32,6 +33,11 @@ module tb_fifo;
     logic [CountW-1:0] count;
     logic [Width-1:0] model[$];
     int unsigned fill_percent = 50;
+    // cycles with push and pop together by occupancy, then push into empty and pop from full
+    int unsigned both[Depth] = '{default: 0};
+    int unsigned occupancy;
+    int unsigned empty_pushes = 0;
+    int unsigned full_pops = 0;
 
     ila_fifo #(
         .Width(Width),
@@ -73,12 +79,22 @@ module tb_fifo;
         pop  = (model.size() != 0) && ($urandom_range(99, 0) >= fill_percent);
         if (model.size() == Depth && $urandom_range(1, 0) == 1) pop = 1'b1;
         data_in = Width'($urandom());
+        occupancy = model.size();
+        if (push && pop) both[occupancy]++;
+        if (push && occupancy == 0) empty_pushes++;
+        if (pop && occupancy == Depth) full_pops++;
         if (pop) void'(model.pop_front());
         if (push) model.push_back(data_in);
       end
       @(negedge clk);
       push = 1'b0;
       pop = 1'b0;
+
+      // push and pop together are legal from one entry up to one short of full
+      sparse[index] = (empty_pushes < 10 || full_pops < 10) ? 1 : 0;
+      for (int unsigned size = 1; size < Depth; size++) begin
+        if (both[size] < 10) sparse[index]++;
+      end
       done[index] = 1'b1;
     end
   end
@@ -90,6 +106,10 @@ module tb_fifo;
     for (int unsigned index = 0; index < NumDepths; index++) begin
       if (checked[index] < Cycles / 4) begin
         $fatal(1, "depth %0d: only %0d heads checked", Depths[index], checked[index]);
+      end
+      if (sparse[index] != 0) begin
+        $fatal(1, "depth %0d: %0d occupancies seen fewer than 10 times", Depths[index],
+               sparse[index]);
       end
     end
     $display("PASS fifo");
