@@ -143,7 +143,7 @@ seed in a make variable of its own, and three pairs of cases use the same
 value. The testbench adds random gaps and backpressure except under
 ``+always_ready``, which holds every ready high and leaves out the gaps. The
 measured churn seeds, ``stall``, ``region_isolation``, ``intake_beats`` and
-the overlap, hazard and slot cases run that way, except where their entry below names random
+the overlap, hazard, slot, pace and FULL edge cases run that way, except where their entry below names random
 gaps and ready, and those that need a held port or a stall make it with
 records of their case file.
 
@@ -387,6 +387,50 @@ records of their case file.
        down by 1, *b* - 1, *b*, *b* + 1, 59, 60, 61 and 2\ *b* + 1 entries
        under lookups aimed at it, with a result-port stall of 400 cycles in
        one turn.
+   * - ``pace_results``
+     - Lookups in every cycle while the result port is ready in one-cycle
+       pulses every 2 to 17 cycles, toggles every cycle or follows three
+       other patterns, with an insert and a delete in flight in six of the
+       turns. Then lookups one at a time with random gaps around the transfer
+       rate, so that the number of results waiting drifts between none and
+       15, and bursts of 15 lookups drained by pulses.
+   * - ``pace_completions``
+     - Ten turns of 36 commands sent back to back, about six in ten refused
+       by their status (FORMAT, PROFILE, RULE, RANGE or NOT_FOUND) and the
+       rest deletes of present rules or an insert and a delete of a new rule.
+       The completion port toggles or is ready in pulses of one or two cycles
+       every 3 to 10 cycles, after a hold of 200 cycles in every third turn,
+       and the result port toggles in two turns.
+   * - ``pace_reset``
+     - Eight resets, each while results wait behind a result port that is
+       stalled or ready in pulses and completions wait behind a completion
+       port that is held or ready in pulses, with five commands sent. After
+       each reset a transfer is made on every port in the first cycle, and
+       both ports then toggle for 800 cycles under lookups and refusals.
+   * - ``full_edge``
+     - The FULL check made right after a free count changes. The four
+       profiles own regions of one, one, two and four banks, each packed
+       with large rules below 160 positions at its top that hold small
+       blocks and a few free entries. In each of 60 turns one or two
+       deletes, an insert that fits, an insert whose move chain takes the
+       last free entries or all but one or two, or an insert refused FULL is
+       followed at once by an insert of one entry less than the free entries
+       of its region, of exactly as many or of one more, with and without a
+       move chain. The insert goes to the region of the command before it in
+       half of the turns and to another profile's region in the other half.
+       A second insert into the same region follows and fits, or misses by
+       one entry, what the first one left. The headers run back to back, and
+       keys of every command's rule, moved blocks and neighbours are offered
+       in every cycle while the commands of a turn are in flight. The generator
+       fails unless each of the three sizes and the insert with a move chain
+       occur at least ten times.
+   * - ``full_edge_gaps``
+     - The turns of ``full_edge`` on another seed, with an idle record
+       between the commands of a turn of the earlier command's beats plus 0
+       to 6 cycles, and of its beats plus 24, 48 or 96 cycles after the
+       first command of every sixth turn, so that it can complete before the
+       next header. The idle cycles seen at the port are fewer where the
+       block pauses intake.
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
@@ -421,6 +465,121 @@ before by exactly 16 cycles, and ``slot_spacing`` fails below its threshold.
 
 The protection inputs ``axil_awprot_i`` and ``axil_arprot_i`` take random
 values in every cycle.
+
+Result and completion ports under backpressure
+----------------------------------------------
+
+The result queue holds up to 16 results, and the command path holds
+completions in the completion queues of the update engine and of the command
+interface, two each, behind the in-progress order of the command interface. A
+fault in one of these queues shows at the ports as a result or completion that
+is lost, duplicated, reordered or changed while it is offered. The checks of
+every case catch each of these: results are compared with their tags in
+acceptance order, completions in command order, and the assertions
+``a_result_held`` and ``a_cpl_held`` fail on a payload that changes before its
+transfer.
+
+A ``pace`` record of the case file sets the ready of the result or completion
+port to a repeating pattern of high and low cycles for a given number of
+cycles, in place of the random ready. A result is taken to arrive at the
+result port in its due cycle, 14 cycles after its lookup, and to wait from
+then until its transfer. Every top-level case counts the cycles of the result
+port by the results waiting before the cycle, by an arrival and by a transfer,
+and prints the counts. ``pace_results`` (``+result_bins``) fails unless each
+of the following 45 cells is reached:
+
+* an arrival and a transfer in one cycle with 0 to 14 results waiting, where
+  one result waiting is the queue drained to empty while a new result arrives,
+* an arrival alone with 0 to 14 results waiting,
+* a transfer alone with 1 to 15 results waiting.
+
+The completion port shows neither completion queue, so its counts are of
+what the port shows. A completion transfer in the cycle after the one before
+is counted by the commands left in progress after it, and so is a completion
+offered in the cycle after the transfer of the one before it.
+``pace_completions`` (``+cpl_bins``) fails unless back-to-back transfers
+occur with 0, 1 and 2 commands left and completions offered at once occur
+with 1, 2 and 3 left. ``pace_reset`` (``+reset_bins``) prints the results
+waiting and the completion port at every reset, and fails unless every reset
+finds a result waiting and a completion offered.
+
+.. list-table:: Reach of the port counts on the current RTL
+   :header-rows: 1
+
+   * - Make target
+     - Result-port cells reached, of 45
+     - Back-to-back transfers, 0 to 3 left
+     - Offered at once, 1 to 3 left
+     - Resets with both waiting
+   * - ``make test-top_pace_results``
+     - 45
+     - 6, 0, 0, 0
+     - 6, 0, 0
+     - none
+   * - ``make test-top_pace_completions``
+     - 24
+     - 1, 2, 4, 11
+     - 6, 13, 184
+     - none
+   * - ``make test-top_pace_reset``
+     - 38
+     - 0, 0, 0, 0
+     - 3, 3, 5
+     - 8 of 8
+   * - ``make test-top_stall``
+     - 31
+     - 0, 0, 0, 0
+     - 0, 0, 0
+     - none
+   * - ``make test-top_overlap_cplfull``
+     - 1
+     - 1, 4, 2, 2
+     - 1, 4, 4
+     - none
+
+Of the earlier cases, ``stall`` reaches every cell of an arrival alone and of
+a transfer alone, but an arrival and a transfer in one cycle only with no
+result waiting. No earlier case paces either port, and in the resets of
+``hazard_reset_sweep`` the completions are held or the result port is
+stalled, never both. The completion counts are reached by the held port of
+``overlap_cplfull`` as well, but not under a toggling or pulsed ready. The
+other earlier cases were not run for these counts.
+
+The pace cases were shown to fail on copies of the RTL with deliberate test
+bugs in the queues. The faults were planted by hand in a FIFO with a
+registered head and the ports of ``ila_fifo``, written from its port list
+alone and put in place of ``ila_fifo.sv`` in each copy, so every instance of
+the FIFO carries the fault. Neither the FIFO nor its faults are kept in the
+repository, and no row of ``make faults-top`` holds them. The copy with the
+fault-free FIFO passed ``fifo``, ``result_queue``, ``stall``,
+``overlap_cplfull`` and the three pace cases. The last row was not run
+against ``fifo``.
+
+.. list-table:: Deliberate test bugs in a registered-head FIFO, run by hand
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault
+     - Result
+   * - The read pointer wraps one entry early
+     - Survived ``stall``. Killed by ``fifo``, ``result_queue`` and
+       ``overlap_cplfull``, and by the completion check of all three pace
+       cases.
+   * - After a pop the head is loaded from the entry just popped, so it is
+       read one entry late
+     - Killed by every test of the row above and by ``stall``
+   * - With one entry, a push and a pop in one cycle load the head from
+       memory not yet written instead of from the pushed data
+     - Survived ``stall``. Killed by ``fifo``, ``result_queue``,
+       ``overlap_cplfull`` (completion check), ``pace_results`` (result check
+       in cycle 2,190), ``pace_completions`` (completion check) and
+       ``pace_reset`` (result check in cycle 1,296).
+   * - The fault of the row above in FIFOs deeper than four entries only,
+       which holds it to the result queue
+     - Survived ``stall`` and ``overlap_cplfull``. Killed by
+       ``result_queue`` and by the result check of all three pace cases,
+       in ``pace_results`` in cycle 2,190 on the result of the third lookup
+       of the toggled port.
 
 Top-level churn stress
 ----------------------
@@ -902,8 +1061,12 @@ Block requirements
        runs two one-bank regions on the small table with unsearched banks
        giving any value in every cycle.
    * - Action fetch and in-order result queue
-     - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``
-     - In-order results under stalls, latency after a stall
+     - ``action_fetch``, ``result_queue``, ``stall``, ``stall_update``,
+       ``pace_results``, ``pace_reset``
+     - In-order results under stalls, latency after a stall. At the top,
+       every count of waiting results with an arrival and a transfer in one
+       cycle, under ready pulses and toggling (`Result and completion ports
+       under backpressure`_).
    * - Register and command block
      - ``reg_block``, ``cmd_if``, ``regs_pair``
      - See the interface specification rows below
@@ -967,11 +1130,12 @@ Block requirements
    * - Reset in mid-traffic, and an access in the first cycle after it
      - ``reset``, ``overlap_reset``, ``stall_update``, ``slot_reset``,
        ``gls-rtl``, ``cmd_if``, ``reg_block``, ``search_arbiter``,
-       ``result_queue``, ``write_slots``
+       ``result_queue``, ``write_slots``, ``pace_reset``
      - Reset with lookups, a command, a write slot and a profile write in
        flight, in ``stall_update`` with 15 lookups held by a result-port
-       stall, and in ``slot_reset`` and ``write_slots`` between a slot's
-       staging and its writes. The testbench fails unless a lookup, a
+       stall, in ``pace_reset`` with results and a completion waiting at
+       their ports, and in ``slot_reset`` and ``write_slots`` between a
+       slot's staging and its writes. The testbench fails unless a lookup, a
        command header, a register write and a register read are all taken in
        the first cycle after reset.
    * - Error handling of commands
@@ -1608,6 +1772,22 @@ For many of the tests a new seed changes only actions, keys and expected
 results, not the commands, and under ``+always_ready`` the testbench seed
 changes only the initial state, so for those tests the ten seeds reach less
 than their number suggests.
+(the generator is ``dv/top/ila_top_cases.py``, ``dv/top/ila_slot_cases.py``,
+``dv/top/ila_chain_cases.py`` or ``dv/top/ila_full_cases.py`` for the cases that name it in
+``dv/top/test.mk``). A sweep of 27 random
+top-level tests on ten new seeds each, 282 runs in all with the reruns, found
+no design fault. On the 30 new churn seeds the lowest command rate was
+2.41 million a second, the lowest lookup rate 0.9558 and the longest latency
+14 cycles. Nine runs failed in their case generator before simulation. In
+``slot_wrap`` the random insert sometimes moved too few blocks or hid a rule
+of its group entirely, and in ``full_churn`` an emptied region made the
+generator expect FULL where the budget check (BUDGET) comes first. Both
+generators were fixed, the fixes leave the case files of the CI seeds
+unchanged, and the failing seeds then passed. For many of the tests a new
+seed changes only actions, keys and expected results, not the commands, and
+under ``+always_ready`` the testbench seed changes only the initial state, so
+the sweep reached less than its run count suggests. It runs in no make
+target.
 
 Planted faults of the top-level tests
 -------------------------------------

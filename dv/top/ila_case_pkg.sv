@@ -15,6 +15,7 @@ package ila_case_pkg;
     REC_SKEW,
     REC_STALL,
     REC_HOLD,
+    REC_PACE,
     REC_PAIR,
     REC_END
   } rec_kind_e;
@@ -134,6 +135,9 @@ package ila_case_pkg;
     // beats after the header must be taken as offered, and the header must bring the commands in progress
     // to this count
     int           prompt;
+    // ready pattern of a pace record, high and low cycles in turn
+    int           high;
+    int           low;
   endclass
 
   // a focus key belongs to one command and its results are known from version first to last. Its
@@ -466,6 +470,16 @@ package ila_case_pkg;
           "hold": begin
             count_record(r, tokens, REC_HOLD);
             if (r.count < 0) fail("hold needs a count of zero or more");
+          end
+          "pace": begin
+            if (tokens.size() != 5 || !(tokens[1] inside {"result", "cpl"}))
+              fail("pace takes result or cpl, high and low cycles and a count");
+            r.kind = REC_PACE;
+            r.name = tokens[1];
+            r.high = dec(tokens, 2);
+            r.low = dec(tokens, 3);
+            r.count = dec(tokens, 4);
+            if (r.high < 1 || r.low < 0 || r.count < 0) fail("pace needs a high time of one or more");
           end
           "pair": begin
             if (tokens.size() != 1) fail("pair takes no field");

@@ -179,6 +179,12 @@ module ila_top_tb;
   int            cpl_hold_end;
   bit            reset_probe;
 
+  // ready patterns of the pace records, result port first
+  int            pace_start[2];
+  int            pace_end[2];
+  int            pace_high[2];
+  int            pace_low[2];
+
   // run totals
   int            total_results;
   int            total_hits;
@@ -193,6 +199,21 @@ module ila_top_tb;
   int            total_on_time;
   int            total_after_stall;
   int            latency_longest;
+
+  // port-side queue reach. A result is waiting from its due cycle, 14 cycles after its lookup, until its
+  // transfer, and each cycle is counted by the results waiting before it, an arrival and a transfer.
+  int            result_bins[OutstandingLimit + 1][2][2];
+  bit            result_bins_needed;
+  // completion transfers one cycle after the one before, and completions offered one cycle after the
+  // transfer before them, by the commands left in progress after that transfer
+  int            cpl_back_to_back[CommandLimit];
+  int            cpl_follow[CommandLimit];
+  logic [1:0]    cpl_left;
+  int            cpl_last_transfer = -10;
+  bit            cpl_bins_needed;
+  // resets asserted with results waiting and a completion offered
+  int            resets_loaded;
+  bit            reset_bins_needed;
 
   // write slots seen at the lookup port, against the model's count of each window
   int            slot_count;
@@ -225,6 +246,10 @@ module ila_top_tb;
   function automatic int pick_gap();
     if (relaxed()) return 0;
     return ($urandom % 100 < GapPercent) ? 1 + $urandom % 4 : 0;
+  endfunction
+
+  function automatic logic paced(bit port);
+    return (now - pace_start[port]) % (pace_high[port] + pace_low[port]) < pace_high[port];
   endfunction
 
   // a short random ready pattern with an occasional long stall, per port
@@ -489,6 +514,7 @@ module ila_top_tb;
   always @(posedge clk) begin
     if (in_reset) result_tready <= 1'b1;
     else if (stall_mode && now < stall_end) result_tready <= 1'b0;
+    else if (now < pace_end[0]) result_tready <= paced(0);
     else result_tready <= pick_ready(0);
 
     if (in_reset) cpl_tready <= 1'b1;
@@ -498,6 +524,7 @@ module ila_top_tb;
         cpl_tready <= 1'b1;
       end else cpl_tready <= cpl_tvalid;
     end else if (now < cpl_hold_end) cpl_tready <= 1'b0;
+    else if (now < pace_end[1]) cpl_tready <= paced(1);
     else cpl_tready <= pick_ready(1);
 
     bready <= in_reset || writes.size() == 0 || writes[0].gate >= 0 || writes[0].after_cpl ? 1'b1 : pick_ready(2);
@@ -995,6 +1022,17 @@ module ila_top_tb;
         $fatal(1, "%s: result offered with no lookup outstanding", where(0));
       end
 
+      // results waiting and arriving at the port
+      begin
+        automatic int waiting = 0;
+        automatic bit arrival = 1'b0;
+        foreach (outstanding[k]) begin
+          if (outstanding[k].accepted + LookupLatency < now) waiting++;
+          else if (outstanding[k].accepted + LookupLatency == now) arrival = 1'b1;
+        end
+        if (waiting != 0 || arrival) result_bins[waiting][arrival][result_moved]++;
+      end
+
       // completions first offered, within the limit of their command
       if (cpl_tvalid && !cpl_counted) begin
         if (cpl_expect.size() != 0) begin
@@ -1134,12 +1172,16 @@ module ila_top_tb;
       end
 
       // completions
+      if (cpl_tvalid && now == cpl_last_transfer + 1) cpl_follow[cpl_left]++;
       if (cpl_moved) begin
         automatic cmd_item c;
         if (cpl_expect.size() == 0) $fatal(1, "%s: completion with no command", where(0));
         c = cpl_expect.pop_front();
         if (cpl_tdata !== c.cpl) $fatal(1, "%s: completion %032h, expected %032h", where(c.line), cpl_tdata, c.cpl);
         cmds_in_progress--;
+        cpl_left = cmds_in_progress < CommandLimit ? 2'(cmds_in_progress) : 2'(CommandLimit - 1);
+        if (now == cpl_last_transfer + 1) cpl_back_to_back[cpl_left]++;
+        cpl_last_transfer = now;
         cpl_counted = 1'b0;
         cpl_transfers.push_back(now);
         cpl_previous = now;
@@ -1456,6 +1498,7 @@ module ila_top_tb;
     tally_refused = 0;
     tally_moves = 0;
     cpl_hold_end = 0;
+    pace_end = '{0, 0};
     stall_mode = 1'b0;
     skew_cpl_hold = 1'b0;
     focus_on = 1'b0;
@@ -1484,6 +1527,53 @@ module ila_top_tb;
     a.line = r.line;
     a.live = r.live;
     return a;
+  endfunction
+
+  // Every count of waiting results is reached with an arrival and a transfer, with an arrival alone and
+  // with a transfer alone, where the limit of 15 outstanding lookups allows it.
+  function automatic void report_queues();
+    int reached = 0;
+    int needed = 0;
+    string missed = "";
+    string line;
+    for (int kind = 0; kind < 3; kind++) begin
+      automatic bit arrival = kind != 2;
+      automatic bit moved = kind != 1;
+      line = "";
+      for (int waiting = 0; waiting <= OutstandingLimit; waiting++) begin
+        line = {line, $sformatf(" %0d", result_bins[waiting][arrival][moved])};
+        if (arrival ? waiting == OutstandingLimit : waiting == 0) continue;
+        needed++;
+        if (result_bins[waiting][arrival][moved] != 0) reached++;
+        else missed = {missed, $sformatf(" %0d%s%s", waiting, arrival ? "a" : "", moved ? "t" : "")};
+      end
+      if (kind == 0)
+        $display("results waiting 0 to %0d in cycles with an arrival and a transfer:%s", OutstandingLimit, line);
+      if (kind == 1) $display("results waiting 0 to %0d in cycles with an arrival alone:%s", OutstandingLimit, line);
+      if (kind == 2) $display("results waiting 0 to %0d in cycles with a transfer alone:%s", OutstandingLimit, line);
+    end
+    $display("measure result port cycles by results waiting, arrival and transfer: %0d of %0d reached (make test-%s)",
+             reached, needed, test_name);
+    if (result_bins_needed && reached != needed) begin
+      $display("result port cycles never reached (waiting count, a for arrival, t for transfer):%s", missed);
+      targets_missed++;
+    end
+    $display("measure completion transfers one cycle after the one before, by commands left in progress 0 to 3: %0d %0d %0d %0d (make test-%s)",
+             cpl_back_to_back[0], cpl_back_to_back[1], cpl_back_to_back[2], cpl_back_to_back[3], test_name);
+    $display("measure completions offered one cycle after the transfer before them, by commands left in progress 1 to 3: %0d %0d %0d (make test-%s)",
+             cpl_follow[1], cpl_follow[2], cpl_follow[3], test_name);
+    if (cpl_bins_needed && (cpl_back_to_back[0] == 0 || cpl_back_to_back[1] == 0 || cpl_back_to_back[2] == 0 ||
+                            cpl_follow[1] == 0 || cpl_follow[2] == 0 || cpl_follow[3] == 0)) begin
+      $display("completion port: a transfer count above is zero");
+      targets_missed++;
+    end
+    if (total_resets != 0)
+      $display("measure resets with results waiting and a completion offered: %0d of %0d (make test-%s)", resets_loaded,
+               total_resets, test_name);
+    if (reset_bins_needed && (total_resets == 0 || resets_loaded != total_resets)) begin
+      $display("reset without results waiting or without a completion offered");
+      targets_missed++;
+    end
   endfunction
 
   function automatic void report_stress();
@@ -1530,6 +1620,9 @@ module ila_top_tb;
     always_ready = $test$plusargs("always_ready");
     status_poll = $test$plusargs("status_poll");
     stress_check = $test$plusargs("stress");
+    result_bins_needed = $test$plusargs("result_bins");
+    cpl_bins_needed = $test$plusargs("cpl_bins");
+    reset_bins_needed = $test$plusargs("reset_bins");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
     void'($value$plusargs("spaced_min=%d", spaced_min));
@@ -1629,6 +1722,14 @@ module ila_top_tb;
                      slot_cycles[slots_before], now);
             while (now < slot_cycles[slots_before] + 1 + r.after_slot) @(negedge clk);
           end
+          begin
+            automatic int waiting = 0;
+            foreach (outstanding[k]) if (outstanding[k].accepted + LookupLatency <= now) waiting++;
+            $display("reset in cycle %0d with %0d results waiting, %0d commands in progress and a completion %s", now,
+                     waiting, cmds_in_progress, cpl_tvalid ? "offered" : string'("not offered"));
+            if (waiting != 0 && cpl_tvalid) resets_loaded++;
+          end
+
           // the reset takes a version of its own, after the commands before it
           rst_ni = 1'b0;
           check_slots(r, 1'b1);
@@ -1702,6 +1803,13 @@ module ila_top_tb;
           stall_latency_max = 0;
         end
         REC_HOLD: cpl_hold_end = now + r.count;
+        REC_PACE: begin
+          automatic bit port = r.name == "cpl";
+          pace_start[port] = now;
+          pace_end[port] = now + r.count;
+          pace_high[port] = r.high;
+          pace_low[port] = r.low;
+        end
         REC_PAIR: begin
           automatic axi_item read;
           automatic axi_item write;
@@ -1784,6 +1892,7 @@ module ila_top_tb;
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();
+    report_queues();
     $display("measure simulated %0d cycles (make test-%s)", now, test_name);
     if (targets_missed != 0)
       $fatal(1, "%s: every check passed, but %0d measurements missed a target or threshold", test_name, targets_missed);

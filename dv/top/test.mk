@@ -183,6 +183,32 @@ $(foreach case,$(CHAIN_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_chain_cases.p
 TOP_SEED_hazard_chain_order := 91
 TOP_ARGS_hazard_chain_order := +always_ready +cycle_limit=450000
 
+# result and completion ports under one-cycle ready pulses and toggling, with lookups in every cycle or spaced,
+# refusals by status back to back with deletes, and reset with both ports holding entries
+PACE_CASES := pace_results pace_completions pace_reset
+TOP_CASES += $(PACE_CASES)
+TOP_TESTS += $(addprefix top_,$(PACE_CASES))
+TESTS += $(addprefix top_,$(PACE_CASES))
+$(foreach case,$(PACE_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_pace_cases.py))
+TOP_SEED_pace_results := 101
+TOP_SEED_pace_completions := 102
+TOP_SEED_pace_reset := 103
+# each run fails unless it reaches the port cycles that its case is written for
+TOP_ARGS_pace_results := +always_ready +result_bins +cycle_limit=300000
+TOP_ARGS_pace_completions := +always_ready +cpl_bins +cycle_limit=300000
+TOP_ARGS_pace_reset := +always_ready +reset_bins +cycle_limit=300000
+# FULL decided right after a free count changes, in the region of the insert or in another one, with the
+# headers back to back or spaced by idle records, and lookups on the rules of the commands in every cycle
+FULL_CASES := full_edge full_edge_gaps
+TOP_CASES += $(FULL_CASES)
+TOP_TESTS += $(addprefix top_,$(FULL_CASES))
+TESTS += $(addprefix top_,$(FULL_CASES))
+$(foreach case,$(FULL_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_full_cases.py))
+TOP_SEED_full_edge := 92
+TOP_SEED_full_edge_gaps := 93
+TOP_ARGS_full_edge := +always_ready +cycle_limit=420000
+TOP_ARGS_full_edge_gaps := +always_ready +cycle_limit=420000
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \

@@ -391,6 +391,10 @@ class CaseWriter:
         """Completion port held not ready from here for a number of cycles."""
         self.lines.append("hold %d" % cycles)
 
+    def pace(self, port, high, low, cycles):
+        """Ready of the result or the completion port high for `high` cycles and low for `low` in turn."""
+        self.lines.append("pace %s %d %d %d" % (port, high, low, cycles))
+
     def reset(self, cycles, after_slot=None):
         """Reset in mid traffic; the reset state is a version of its own.
 
