@@ -206,7 +206,9 @@ trusted only where the present map marks the rule. Their read
 data returns two cycles after the request, and a write is seen by a read
 requested in the next cycle. The mirror exists because the TCAM macros have no
 read port, so a moved entry is rewritten from its copy. Per-bank free counts
-give the region's free entries for the FULL check.
+give the region's free entries. The free-count unit (``ila_update_engine_space``)
+compares them with the entry count of the plan stage's header and registers
+the result, which the plan stage reads as the FULL check.
 
 An insert that fits its gap is placed near its own rule number, which keeps
 blocks near their natural positions and the free entries spread over the

@@ -1823,7 +1823,7 @@ killed and one survived in the run of ``make faults-top``.
      - Killed by the result check, a miss where the moved rule must hit
    * - ``f102``
      - The FULL check refuses an insert that needs exactly the free entries
-       (``ila_update_engine_plan_stage``)
+       (``ila_update_engine_space``)
      - ``overlap_o2``
      - Killed by the completion check, FULL for the insert that fills the
        region

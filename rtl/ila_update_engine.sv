@@ -101,7 +101,8 @@ module ila_update_engine
   logic search_done;
   logic search_found;
   logic [ENTRY_W-1:0] search_index;
-  logic [SPAN_W-1:0] region_free;
+  logic [COUNT_W-1:0] region_need;
+  logic region_full;
   logic region_free_valid;
 
   ila_update_engine_plan_stage u_plan_stage (
@@ -139,7 +140,8 @@ module ila_update_engine
       .rule_o             (plan_rule),
       .region_first_bank_o(region_first_bank),
       .region_last_bank_o (region_last_bank),
-      .region_free_i      (region_free),
+      .need_o             (region_need),
+      .region_full_i      (region_full),
       .region_free_valid_i(region_free_valid),
       .space_update_o     (plan_space_update),
       .space_free_o       (plan_space_free)
@@ -285,7 +287,8 @@ module ila_update_engine
       .free_i             (stage_space_update ? stage_space_free : plan_space_free),
       .first_bank_i       (region_first_bank),
       .last_bank_i        (region_last_bank),
-      .region_free_o      (region_free),
+      .need_i             (region_need),
+      .region_full_o      (region_full),
       .region_free_valid_o(region_free_valid)
   );
 

@@ -45,7 +45,8 @@ module ila_update_engine_plan_stage
 
     output logic         [BANK_SEL_W-1:0] region_first_bank_o,
     output logic         [BANK_SEL_W-1:0] region_last_bank_o,
-    input  logic         [    SPAN_W-1:0] region_free_i,
+    output logic         [   COUNT_W-1:0] need_o,
+    input  logic                          region_full_i,
     input  logic                          region_free_valid_i,
     output logic                          space_update_o,
     output entry_range_t                  space_free_o
@@ -95,7 +96,6 @@ module ila_update_engine_plan_stage
   logic refuse_now;
   logic table_start;
   logic exact;
-  logic full;
   logic fit_known;
 
   // the counts go back with every refusal but NOT_FOUND
@@ -131,13 +131,12 @@ module ila_update_engine_plan_stage
   assign table_start = (state_q == PS_IDLE) && hdr_valid_i && (hdr_i.status == ST_OK)
                        && order_room_i && !insert_open_q && !links_busy_i;
   assign exact = search_found_i && (search_index_i == header_q.rule);
-  assign full = COUNT_W'(region_free_i) < header_q.entries;
   assign header_take = hdr_valid_i && hdr_ready_o;
   assign header_region = '{first_bank: header_q.first_bank, last_bank: header_q.last_bank};
 
   // planner start
   assign fit_known = region_free_valid_i && next_read_q == '0 && prev_read_q == '0;
-  assign plan_start = (state_q == PS_FULL) && fit_known && !full;
+  assign plan_start = (state_q == PS_FULL) && fit_known && !region_full_i;
 
   always_comb begin
     state_d = state_q;
@@ -218,7 +217,7 @@ module ila_update_engine_plan_stage
       // the header of an insert that fits is taken here, and its entries follow
       PS_FULL: begin
         if (fit_known) begin
-          if (full) begin
+          if (region_full_i) begin
             state_d = PS_REFUSE;
           end else begin
             hdr_ready_o = 1'b1;
@@ -406,6 +405,7 @@ module ila_update_engine_plan_stage
   assign search_last_bank_o = (state_q == PS_IDLE) ? hdr_i.last_bank : header_q.last_bank;
   assign region_first_bank_o = header_q.first_bank;
   assign region_last_bank_o = header_q.last_bank;
+  assign need_o = header_q.entries;
   assign link_rule_o = plan_read_rule;
   assign rule_o = header_q.rule;
   assign space_free_o = delete_range_q;
@@ -503,6 +503,7 @@ module ila_update_engine_plan_stage
   `ILA_ASSERT(a_search_idle, search_o |-> !search_busy_i, clk_i, rst_ni)
   `ILA_ASSERT(a_full_settled, state_q == PS_FULL && header_take |-> region_free_valid_i, clk_i,
               rst_ni)
+  `ILA_ASSERT(a_full_of_header, state_q == PS_FULL |-> $stable(need_o), clk_i, rst_ni)
   `ILA_ASSERT(a_one_read, next_read_q == '0 || prev_read_q == '0, clk_i, rst_ni)
 
   `ILA_COVER(c_downward_split, state_q == PS_PLAN && plan_done && plan_downward, clk_i, rst_ni)

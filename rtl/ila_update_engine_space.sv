@@ -13,7 +13,8 @@ module ila_update_engine_space
 
     input  logic [BANK_SEL_W-1:0] first_bank_i,
     input  logic [BANK_SEL_W-1:0] last_bank_i,
-    output logic [    SPAN_W-1:0] region_free_o,
+    input  logic [   COUNT_W-1:0] need_i,
+    output logic                  region_full_o,
     output logic                  region_free_valid_o
 );
 
@@ -30,8 +31,8 @@ module ila_update_engine_space
   logic [NUM_BANKS-1:0][BankCountW-1:0] free_part_q;
   logic apply_q;
   logic [Pairs-1:0][PairW-1:0] region_pair_q;
-  logic [SPAN_W-1:0] region_free_q;
   logic [SPAN_W-1:0] region_free;
+  logic region_full_q;
   logic [BANK_SEL_W-1:0] first_bank_q;
   logic [BANK_SEL_W-1:0] last_bank_q;
   logic [SettleW-1:0] settle_q;
@@ -95,10 +96,13 @@ module ila_update_engine_space
     end
   end
 
+  // The FULL check is registered here, because in the plan stage it would lie between an input
+  // and an output port. The flag lags need_i by a cycle, and the plan stage reads it no earlier
+  // than the second cycle after it loads a header.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       region_pair_q <= '0;
-      region_free_q <= '0;
+      region_full_q <= 1'b0;
     end else begin
       for (int unsigned pair = 0; pair < Pairs; pair++) begin
         region_pair_q[pair] <= (in_region(BANK_SEL_W'(2 * pair), first_bank_i, last_bank_i) ?
@@ -106,7 +110,7 @@ module ila_update_engine_space
             (in_region(BANK_SEL_W'(2 * pair + 1), first_bank_i, last_bank_i) ?
              PairW'(bank_free_q[2*pair+1]) : '0);
       end
-      region_free_q <= region_free;
+      region_full_q <= COUNT_W'(region_free) < need_i;
     end
   end
 
@@ -127,7 +131,7 @@ module ila_update_engine_space
     end
   end
 
-  assign region_free_o = region_free_q;
+  assign region_full_o = region_full_q;
   assign region_free_valid_o = (settle_q == '0);
 
   // checks
@@ -142,5 +146,8 @@ module ila_update_engine_space
                 apply_q |-> bank_free_q[bank] + free_part_q[bank] >= fill_part_q[bank], clk_i,
                 rst_ni)
   end
+  `ILA_ASSERT(a_full_of_count,
+              region_free_valid_o && $stable(need_i) |-> region_full_q == (COUNT_W'(region_free) < need_i),
+              clk_i, rst_ni)
 
 endmodule
