@@ -782,5 +782,18 @@ Each line gives the issue and its reason.
 - Mutant m050 of the write slots survives and is waived with its reason in
   `flow/mutants_waivers.tsv`: it only acts on a slot request with no entry
   loaded, which the update engine never makes.
+- A FULL check made on a free count one cycle late is caught by no test.
+  The free count of a region is read only after it has settled for four
+  cycles, so `make test-top_full_edge` and `make test-top_full_edge_gaps`,
+  which put the FULL check right after every kind of change to the count,
+  passed on a copy of the RTL with the count registered once more (a run by
+  hand, outside any make target). In the same runs, refusing an insert that
+  exactly fits was caught by the completion check, and accepting one that is
+  one entry too big by the planner's RTL assertions, which were not turned
+  off to see whether the testbench catches it too.
+- The pace cases show that their checks catch faults in a registered-head
+  FIFO written for the purpose from the port list of `ila_fifo`, not in
+  `ila_fifo` itself (runs by hand, listed in the test plan under "Result and
+  completion ports under backpressure").
 - The mutant stage relies on ccache, which `.ci/run` installs. Without it
   every mutant compiles its whole model, and that case has not been timed.
