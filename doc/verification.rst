@@ -1618,7 +1618,7 @@ are listed in the second table.
 Formal proofs
 -------------
 
-SymbiYosys proves three groups of properties at small sizes. The expansion
+SymbiYosys proves four groups of properties at small sizes. The expansion
 proof shows, for one insert of range field 0 with any range and value at 8-bit
 and at 4-bit fields, that the encoded value matches one of the rule's emitted
 entries exactly when it lies in the range, that the header has status OK, and
@@ -1631,7 +1631,11 @@ lookup's region, and that write slots are spaced and taken on time. Its TCAM
 stand-in gives a free value from a bank that is not searched, so the region
 property depends on the match resolver's masking. The encoder proof shows the
 range encoder's own checks of each mode's code for every value and mode at 16,
-8 and 4 bits. The harnesses, their environments and the reasons for every
+8 and 4 bits. The FIFO proof shows that ``ila_fifo``, with its registered head,
+gives the same ``full_o``, ``empty_o`` and ``count_o`` as a plain
+circular-buffer reference in every cycle, and the same ``data_o`` whenever it
+is not empty, for every input sequence that keeps the FIFO contract. The
+harnesses, their environments and the reasons for every
 bound are described in the *Formal proofs* and *Ordering and atomicity proof*
 READMEs.
 
@@ -1645,7 +1649,8 @@ against the lowest live matching position of the harness's own table in
 position order. The region tasks give each of two profiles one bank and let
 the unsearched bank return any value. Every task in the table below passed in
 one run of ``make formal`` on the current RTL, and the times given are those
-of that run.
+of that run. The FIFO tasks are the exception. They were not part of that run
+and come from ``make formal-fifo``.
 
 .. list-table::
    :header-rows: 1
@@ -1711,6 +1716,12 @@ of that run.
      - unbounded
      - proven
      - ``make formal-ci``
+   * - FIFO equal to the plain reference at its ports, depths 1, 2, 3, 4 and
+       16 at 3 bits
+     - ``smtbmc yices``
+     - unbounded (k-induction, k = 8)
+     - proven (16 s for the five tasks in ``make -j 2 formal-fifo``)
+     - ``make formal-fifo``, ``make formal-ci``
 
 An expansion is a fixed sequence of cycles decided by its range, and the
 proof asserts that it ends by the longest expansion of its mode, so a depth
@@ -1727,8 +1738,8 @@ property it checks also follows from the exact result of the reference task.
 That follows from reading the two sets of properties and was not checked by a
 tool.
 
-CI runs ``make formal-ci``. It leaves out the ordering ``atomic`` task and
-the 8-bit expansion tasks of the chunk-1 and chunk-2 modes (``prefix``,
+CI runs ``make formal-ci``, which contains every FIFO task. It leaves out the
+ordering ``atomic`` task and the 8-bit expansion tasks of the chunk-1 and chunk-2 modes (``prefix``,
 ``srge``, ``cgfe1``, ``dirpe2`` and ``cgfe2``), and it proves the bounded
 ordering tasks a few cycles short of their full depths (``order`` to 28,
 ``reference`` and ``region_reference`` to 24, ``region`` to 27). Those modes

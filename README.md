@@ -131,7 +131,7 @@ CI.
 | `make test` | Every unit and top-level test, each with its pass or fail mark, then the count | through `make coverage` |
 | `make test-<name>` | One test, for example `make test-top_churn_s1` | |
 | `make coverage` | Every test with coverage, then line, branch and cover-point figures of `rtl/` against 90% | yes |
-| `make formal-ci` | The range encoder proofs, the ordering proofs except the atomicity task with the bounded ones at smaller depths, and the expansion proofs of every mode at 4-bit fields and of the chunk-4 modes at 8 bits | yes |
+| `make formal-ci` | The range encoder and FIFO proofs, the ordering proofs except the atomicity task with the bounded ones at smaller depths, and the expansion proofs of every mode at 4-bit fields and of the chunk-4 modes at 8 bits | yes |
 | `make formal`, `make formal-<group>-<task>` | Every proof, or one task | no |
 | `make mutants` | The deliberate test bugs of `flow/mutants.tsv`, each on a copy of the RTL against its test | yes |
 | `make faults-top` | The deliberate test bugs of `dv/top/faults.tsv`, planted by hand, each on a copy of the RTL against its top-level test | no |
