@@ -2076,8 +2076,8 @@ tests passed.
      - 4/4
      - 6/6
    * - ``ila_fifo.sv``
-     - 3/3
-     - 14/14
+     - 9/9
+     - 28/28
    * - ``ila_key_builder.sv``
      - 11/11
      - 12/12
@@ -2145,8 +2145,8 @@ tests passed.
      - 9/9
      - 18/18
    * - All
-     - 462/462
-     - 616/616
+     - 468/468
+     - 630/630
 
 ``make coverage`` is the instrumented run of the whole test list followed by
 the report. It prints the same pass and fail count as ``make test`` and can

@@ -11,9 +11,9 @@ never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
 corruption or hang is known, but the units are being laid out again with port
-budgets that add up to the period on every path between units. Several of
-them fail those budgets, and several have no layout with them yet (see the
-layout results and the known issues).
+budgets that add up to the period on every path between units. Two of the
+units laid out with them fail, and twelve have no layout of the current RTL
+with them (see the layout results and the known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
@@ -162,20 +162,21 @@ Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog 13
 and OpenROAD.
 
 `.ci/run` was run on a fresh clone of the current testbench and RTL with an
-empty HOME, on all eight cores of a machine that was also running two
-layouts of four threads each. It passed in 792 s (13 minutes), with all 81
-tests passing and every line, branch and cover point of the RTL covered. The
-coverage run, which builds and runs every test, sets the time.
+empty HOME, on all eight cores of a machine that was also running the
+synthesis of the top on two to four threads. It passed in 1,429 s
+(24 minutes), with all 86 tests passing and every line, branch and cover
+point of the RTL covered. The coverage run, which builds and runs every test,
+sets the time.
 
 | Stage | Time |
 |---|---|
-| lint | 6 s |
-| elab | 13 s |
-| `make formal-ci` | 103 s |
-| mutants | 196 s |
-| `make gls-rtl` | 16 s |
-| coverage run | 458 s |
-| Total | 792 s |
+| lint | 8 s |
+| elab | 26 s |
+| `make formal-ci` | 150 s |
+| mutants | 360 s |
+| `make gls-rtl` | 37 s |
+| coverage run | 842 s |
+| Total | 1,429 s |
 
 `make formal-ci` proves the four bounded ordering tasks a few cycles short of
 the depths of `make formal`, and leaves the atomicity task and the 8-bit
@@ -284,11 +285,11 @@ CI run above:
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 462/462 line points, 616/616 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 468/468 line points, 630/630 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 792 s on eight cores beside two layouts | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 1,429 s on eight cores beside a synthesis | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement (+505.7 ps inside the block), and the layout results below, where most units still wait for a layout with the current budgets | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement (+505.7 ps inside the block), and the layout results below, where twelve units have no layout of the current RTL with the current budgets | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -521,52 +522,51 @@ detailed routing had 15,857 violations after its first pass. At 25% detailed
 routing had 14,315 violations after its first pass, 3,244 after its third and
 none after its stubborn-tile passes, with a router peak of 13.0 GB.
 
-Every figure in the table below is from a layout of the current RTL with the
-current port budgets, measured by `make pnr-<unit>`. Cells and area are those
-after routing, with buffers, tap and tie cells but without fillers. Run times
-are on four threads of an 8-core machine that was running a second layout and
-at times simulations.
+Every figure in the table below is from a layout of the current RTL by
+`make pnr-<unit>`, with the port budgets of `syn/port_budgets.tcl` as they
+were derived from the netlist of the RTL before the FULL check moved into the
+free-count unit and the FIFOs took a registered head. Neither change alters
+the RTL of a unit in the table, but the head register of the order queue can
+make the commit change, which the order queue selects, arrive earlier at the
+search arbiter, and the budgets have not been derived again for that. Cells and area are those after routing, with
+buffers, tap and tie cells but without fillers. Run times are on four threads
+of an 8-core machine that was running a second layout and at times
+simulations.
 
 | Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `ila_search_arbiter` | whole | 4,035 | 497 | +17.8 | +57.5 | +114.9 | +2.6 | 0 | 5 min | pass |
-| `ila_result_queue` | whole | 10,887 | 1,593 | -26.4 | +29.8 | +86.9 | +21.9 | 0 | 18 min | fail |
-| `ila_cmd_if` | whole | 8,008 | 1,040 | -7.6 | +24.6 | +100.3 | +4.2 | 0 | 10 min | fail |
+| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 39,526 | 5,454 | +26.0 | +9.5 | +120.5 | +8.2 | 0 | 129 min | pass |
 | `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass |
 | `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 16,924 | 2,407 | -36.9 | +54.0 | +78.0 | +14.7 | 0 | 28 min | fail |
 | `ila_rule_expander_gen` | submodule | 6,631 | 888 | +35.4 | +29.4 | +124.7 | +4.5 | 0 | 10 min | pass |
-| `ila_update_engine_plan_stage` | submodule | 10,074 | 1,168 | -312.3 | +33.1 | +68.3 | +0.8 | 0 | 12 min | fail |
-| `ila_update_engine_order` | submodule | 5,363 | 733 | -20.9 | +13.0 | +126.4 | +6.6 | 0 | 9 min | fail |
-| `ila_update_engine_space` | submodule | 5,202 | 611 | +25.5 | +30.5 | +118.6 | -1.3 | 0 | 10 min | fail |
-| `ila_update_engine_links` | submodule, 8 RAM macros | 11,791 | 27,752 | -302.2 | +98.4 | -46.2 | +21.8 | 0 | 14 min | fail |
+| `ila_update_engine_links` | submodule, 8 RAM macros | 11,949 | 27,754 | -105.1 | +45.8 | +47.5 | +34.6 | 0 | 38 min | fail |
 | `ila_write_delay` | `ila_delay`, 9 bits, 3 stages | 179 | 21 | +34.7 | +24.5 | +133.8 | +11.0 | 0 | 2 min | pass |
 | `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 331 | 45 | +26.1 | +25.6 | +127.2 | +11.9 | 0 | 2 min | pass |
 | `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass |
 
-Every failing setup path runs from a port or a RAM through logic to an output
-port, where layout adds more than the 100 ps that the crossing allowance
-leaves after the setup uncertainty (see the known issues). In
-`ila_update_engine_plan_stage` the free count of the region
-(`region_free_i`) reaches `hdr_accept_o` through a comparison of 15 majority
-stages, which the budgets give 451.7 ps and which takes 764.0 ps in layout.
 In `ila_update_engine_links` the read data of a link RAM reaches `next_o`
-302.2 ps late at WC and 46.2 ps late at BC. In `ila_write_slots` the set bit
-of the bank marker (`bank_marker_i`) steers the staged entries onto
-`bank_write_pattern_o` 36.9 ps late, in `ila_update_engine_order` the read
-multiplexer of the completion FIFO reaches `cpl_o` 20.9 ps late, and in
-`ila_cmd_if` the path from `cmd_tvalid_i` to `busy_o` is 7.6 ps late. In
-`ila_update_engine_space` the registered output `region_free_o[0]` misses
-its hold budget at BC by 1.3 ps, because hold repair left it 2.4 ps short of
-its 10 ps margin ("unable to repair all hold checks within margin") and
-detailed routing took the rest. A second attempt with hold repaired to
-20 ps missed by 1.2 ps, so the unit keeps the common margin. The result
-queue's row is its second run. Its first used a table that left its constant
-inputs at the default budgets and failed on one of them, and it now fails by
-26.4 ps on its FIFO read multiplexer into `result_tdata_o`. Every other row
-is a first attempt with that earlier table, which differs from the current
-one only in the constant crossings, now settled by 44 ps. None of the ports
-on the failing paths above is among them. The units not in the table have no
-layout with the current budgets yet.
+105.1 ps late at WC. The clock reaches the RAM 73 ps after the unit's
+earliest flop, against which the budgets are set, the RAM takes its 218 ps,
+and the row and hold multiplexer of `ila_sram_sp` and the output buffer take
+268 ps. This is the unit's second attempt. The RAMs of the first stood with
+their read-data pins at the bottom of the die, about 180 um from the ports,
+and missed by 302.2 ps at WC and 46.2 ps at BC. In `ila_write_slots` the set
+bit of the bank marker (`bank_marker_i`) steers the staged entries onto
+`bank_write_pattern_o` 36.9 ps late, at the unit's first attempt.
+
+The plan stage, the free counts, the order queue, the result queue and the
+command interface have no layout of the current RTL. Their first layouts
+failed on paths that the RTL now registers or shortens: the plan stage by
+312.3 ps from `region_free_i` through a 15-stage comparison to
+`hdr_accept_o`, now a flop of the free-count unit, the order queue by
+20.9 ps and the result queue by 26.4 ps on the read multiplexer of
+`ila_fifo` into `cpl_o` and `result_tdata_o`, now a register, and the command
+interface by 7.6 ps from `cmd_tvalid_i` to `busy_o`. The free counts missed
+hold at BC by 1.2 ps on `region_free_o[0]`, a port that the unit no longer
+has. `ila_key_builder`, `ila_action_fetch`, `ila_reg_block`,
+`ila_rule_expander_buffer`, `ila_rule_expander_emit`, `ila_update_engine_map`
+and `ila_update_engine_write_stage` have no layout with the current budgets.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -600,38 +600,33 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 Each line gives the issue and its reason.
 
-- Most units have no layout with the current port budgets, so this is not
-  release 1.0. The layout results below list which units have one. The
-  earlier layouts, which all passed, had 20% of the period for inputs and for
-  outputs alike, budgets that did not add up to the period between two units,
-  and no driving cell, load or clock uncertainty, so they are not kept.
+- Twelve of the 21 units of `make pnr` have no layout of the current RTL
+  with the current budgets (layout results), so this is not release 1.0.
+  The budget table itself was derived from the netlist of the RTL before the
+  FULL check and the FIFO heads changed, and names ports of the plan stage
+  and the free counts that no longer exist, so `make budgets` must be run on
+  a new `make synth` before those units are laid out.
+- `ila_update_engine_links` misses setup at WC by 105.1 ps at its second
+  attempt, with its RAMs turned so that their read data faces the ports, and
+  by 302.2 ps at its first (`make pnr-ila_update_engine_links`). The best
+  figure is -105.1 ps. The read data leaves the unit through the row and hold
+  multiplexer of `ila_sram_sp` (268 ps), after a RAM clock that arrives 73 ps
+  after the unit's earliest flop. Registering the link read data, or a
+  one-hot registered select in front of a single AND-OR level, would close
+  it, and neither has been tried.
+- `ila_write_slots` misses setup at WC by 36.9 ps at its first attempt, on
+  the set bit of the bank marker steering the staged entries onto the TCAM
+  write pattern.
 - The crossing allowance of `make budgets` is a fixed 200 ps, of which
   100 ps is left for what layout adds to a unit's side of a path. That is
   too little where a unit has logic between a port or a RAM and an output
-  port. Six units fail setup that way
-  (`make pnr-<unit>`): the plan stage by 312.3 ps (`region_free_i` to
-  `hdr_accept_o`, 764.0 ps in layout), the neighbour links by 302.2 ps (a
-  link RAM's read data to `next_o`), the write slots by 36.9 ps
-  (`bank_marker_i` to `bank_write_pattern_o`), the order queue by 20.9 ps
-  (the completion FIFO's read multiplexer to `cpl_o`) and the command
-  interface by 7.6 ps (`cmd_tvalid_i` to `busy_o`). The result queue fails by
-  26.4 ps (its FIFO read multiplexer to `result_tdata_o`) at its second run,
-  the first having used budgets that left its constant inputs at the defaults.
-  A larger allowance does not fit the period: at 300 ps, 121 endpoints of
-  the update engine's free counts fall up to 336.8 ps short, on paths that
-  run combinationally through the register block, the search arbiter and
-  the write stage into the free counts. Holding every crossing back to at
-  least 20% of the period leaves 23 of them up to 50.5 ps short. These paths
-  need a register in the RTL, or an allowance that grows with the logic on
-  each side, and neither has been tried. A unit with a wide clock tree may also
-  fail its output budgets.
-- The free counts (`ila_update_engine_space`) miss hold at BC on the
-  registered output `region_free_o[0]` in both attempts, by 1.3 ps with hold
-  repaired to 10 ps and by 1.2 ps with hold repaired to 20 ps. Hold repair
-  reports that it cannot bring that output to its margin, and detailed
-  routing takes the few picoseconds it leaves. The best figure is -1.2 ps
-  (`make pnr-ila_update_engine_space` with `HOLD_SLACK_MARGIN=20`). The
-  cause was not traced further.
+  port, as the failing layouts show. A larger allowance does not fit the
+  period: at 300 ps, 121 endpoints of the update engine's free counts fall
+  up to 336.8 ps short, on paths that run combinationally through the
+  register block, the search arbiter and the write stage into the free
+  counts. Holding every crossing back to at least 20% of the period leaves
+  23 of them up to 50.5 ps short. A unit with a wide clock tree may also fail
+  its output budgets.
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
   reset net is buffered only in placement. Paths from the reset into logic
