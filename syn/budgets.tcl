@@ -35,6 +35,10 @@ set units {}
 foreach pair $::env(BUDGET_UNITS) {
   lassign [split $pair =] unit instance
   if {[get_cells -quiet $instance] eq ""} {
+    # a parent that synthesis kept as a module is a level of hierarchy, not part of the name
+    set instance [string map {. /} $instance]
+  }
+  if {[get_cells -quiet $instance] eq ""} {
     error "budgets: no instance $instance of $unit in the netlist"
   }
   lappend units $unit $instance

@@ -20,6 +20,8 @@ ifeq ($(DESIGN_NAME),ila_top)
 export SYNTH_KEEP_MODULES = ila_search_arbiter$$ila_top.u_search_arbiter \
 	ila_result_queue$$ila_top.u_result_queue \
 	ila_update_engine_links$$ila_top.u_update_engine.u_links \
+	ila_update_engine_order$$ila_top.u_update_engine.u_order \
+	ila_update_engine_space$$ila_top.u_update_engine.u_space \
 	ila_delay$$ila_top.u_write_delay ila_delay$$ila_top.u_action_delay \
 	ila_reset_sync$$ila_top.u_reset_sync
 endif

@@ -35,12 +35,13 @@ dict set ila_port_budgets ila_action_fetch input {
 }
 dict set ila_port_budgets ila_action_fetch output {
   44.0 {{result_o[109]} {result_o[110]} {result_o[111]} {result_o[112]} {result_o[113]} {result_o[114]} {result_o[115]} {result_o[116]} {result_o[117]} {result_o[118]} {result_o[119]} {result_o[120]} {result_o[121]} {result_o[122]} {result_o[123]} {result_o[124]} {result_o[125]} {result_o[126]}}
-  294.0 {result_valid_o}
-  308.3 {{result_o[96]} {result_o[97]} {result_o[98]} {result_o[99]} {result_o[100]} {result_o[101]} {result_o[102]} {result_o[103]} {result_o[104]} {result_o[105]} {result_o[106]} {result_o[107]}}
-  308.5 {{result_o[64]} {result_o[65]} {result_o[66]} {result_o[67]} {result_o[68]} {result_o[69]} {result_o[70]} {result_o[71]} {result_o[72]} {result_o[73]} {result_o[74]} {result_o[75]} {result_o[76]} {result_o[77]} {result_o[78]} {result_o[79]} {result_o[80]} {result_o[81]} {result_o[82]} {result_o[83]} {result_o[84]} {result_o[85]} {result_o[86]} {result_o[87]} {result_o[88]} {result_o[89]} {result_o[90]} {result_o[91]} {result_o[92]} {result_o[93]} {result_o[94]} {result_o[95]}}
-  308.6 {{result_o[0]} {result_o[1]} {result_o[2]} {result_o[3]} {result_o[4]} {result_o[5]} {result_o[6]} {result_o[7]} {result_o[8]} {result_o[9]} {result_o[10]} {result_o[11]} {result_o[12]} {result_o[13]} {result_o[14]} {result_o[15]} {result_o[16]} {result_o[17]} {result_o[18]} {result_o[19]} {result_o[20]} {result_o[21]} {result_o[22]} {result_o[23]} {result_o[24]} {result_o[25]} {result_o[26]} {result_o[27]} {result_o[28]} {result_o[29]} {result_o[30]} {result_o[31]} {result_o[32]} {result_o[33]} {result_o[34]} {result_o[35]} {result_o[36]} {result_o[37]} {result_o[38]} {result_o[39]} {result_o[40]} {result_o[41]} {result_o[42]} {result_o[43]} {result_o[44]} {result_o[45]} {result_o[46]} {result_o[47]} {result_o[48]} {result_o[49]} {result_o[50]} {result_o[51]} {result_o[52]} {result_o[53]} {result_o[54]} {result_o[55]} {result_o[56]} {result_o[57]} {result_o[58]} {result_o[59]} {result_o[60]} {result_o[61]} {result_o[62]} {result_o[63]} {result_o[108]} {result_o[127]}}
+  304.6 {result_valid_o}
+  307.9 {{result_o[96]} {result_o[97]} {result_o[98]} {result_o[99]} {result_o[100]} {result_o[101]} {result_o[102]} {result_o[103]} {result_o[104]} {result_o[105]} {result_o[106]} {result_o[107]}}
+  308.1 {{result_o[64]} {result_o[65]} {result_o[66]} {result_o[67]} {result_o[68]} {result_o[69]} {result_o[70]} {result_o[71]} {result_o[72]} {result_o[73]} {result_o[74]} {result_o[75]} {result_o[76]} {result_o[77]} {result_o[78]} {result_o[79]} {result_o[80]} {result_o[81]} {result_o[82]} {result_o[83]} {result_o[84]} {result_o[85]} {result_o[86]} {result_o[87]} {result_o[88]} {result_o[89]} {result_o[90]} {result_o[91]} {result_o[92]} {result_o[93]} {result_o[94]} {result_o[95]}}
+  308.2 {{result_o[0]} {result_o[1]} {result_o[2]} {result_o[3]} {result_o[4]} {result_o[5]} {result_o[6]} {result_o[7]} {result_o[8]} {result_o[9]} {result_o[10]} {result_o[11]} {result_o[12]} {result_o[13]} {result_o[14]} {result_o[15]} {result_o[16]} {result_o[17]} {result_o[18]} {result_o[19]} {result_o[20]} {result_o[21]} {result_o[22]} {result_o[23]} {result_o[24]} {result_o[25]} {result_o[26]} {result_o[27]} {result_o[28]} {result_o[29]} {result_o[30]} {result_o[31]} {result_o[32]} {result_o[33]} {result_o[34]} {result_o[35]} {result_o[36]} {result_o[37]} {result_o[38]} {result_o[39]} {result_o[40]} {result_o[41]} {result_o[42]} {result_o[43]} {result_o[44]} {result_o[45]} {result_o[46]} {result_o[47]} {result_o[48]} {result_o[49]} {result_o[50]} {result_o[51]} {result_o[52]} {result_o[53]} {result_o[54]} {result_o[55]} {result_o[56]} {result_o[57]} {result_o[58]} {result_o[59]} {result_o[60]} {result_o[61]} {result_o[62]} {result_o[63]} {result_o[108]} {result_o[127]}}
 }
 dict set ila_port_budgets ila_cmd_if input {
+  301.6 {{cpl_i[0]} {cpl_i[1]} {cpl_i[2]} {cpl_i[3]} {cpl_i[4]} {cpl_i[5]} {cpl_i[6]} {cpl_i[7]} {cpl_i[8]} {cpl_i[9]} {cpl_i[10]} {cpl_i[11]} {cpl_i[12]} {cpl_i[13]} {cpl_i[14]} {cpl_i[15]} {cpl_i[16]} {cpl_i[17]} {cpl_i[18]} {cpl_i[19]} {cpl_i[20]} {cpl_i[21]} {cpl_i[22]} {cpl_i[23]} {cpl_i[24]} {cpl_i[25]} {cpl_i[26]} {cpl_i[27]} {cpl_i[28]} {cpl_i[29]} {cpl_i[30]} {cpl_i[31]} {cpl_i[32]} {cpl_i[33]} {cpl_i[34]} {cpl_i[35]} {cpl_i[36]} {cpl_i[37]} {cpl_i[38]} {cpl_i[39]} {cpl_i[40]} {cpl_i[41]} {cpl_i[42]} {cpl_i[43]} {cpl_i[44]} {cpl_i[45]} {cpl_i[46]} {cpl_i[47]} {cpl_i[48]} {cpl_i[49]} {cpl_i[50]} {cpl_i[51]} {cpl_i[52]} {cpl_i[53]} {cpl_i[54]} {cpl_i[55]} {cpl_i[56]} {cpl_i[57]} {cpl_i[58]} {cpl_i[59]} {cpl_i[60]} {cpl_i[61]} {cpl_i[62]} {cpl_i[63]} {cpl_i[64]} {cpl_i[65]} {cpl_i[66]} {cpl_i[67]} {cpl_i[68]} {cpl_i[69]} {cpl_i[70]} {cpl_i[71]} {cpl_i[72]} {cpl_i[73]} {cpl_i[74]} {cpl_i[75]} {cpl_i[76]} {cpl_i[77]} {cpl_i[78]} {cpl_i[79]} {cpl_i[80]} {cpl_i[81]} {cpl_i[82]} {cpl_i[83]} {cpl_i[84]} {cpl_i[85]} {cpl_i[86]} {cpl_i[87]} {cpl_i[88]} {cpl_i[89]} {cpl_i[90]} {cpl_i[91]} {cpl_i[92]} {cpl_i[93]} {cpl_i[94]} {cpl_i[95]} {cpl_i[96]} {cpl_i[97]} {cpl_i[98]} {cpl_i[99]} {cpl_i[100]} {cpl_i[101]} {cpl_i[102]} {cpl_i[103]} {cpl_i[104]} {cpl_i[105]} {cpl_i[106]} {cpl_i[107]} {cpl_i[108]} {cpl_i[109]} {cpl_i[110]} {cpl_i[111]} {cpl_i[112]} {cpl_i[113]} {cpl_i[114]} {cpl_i[115]} {cpl_i[116]} {cpl_i[117]} {cpl_i[118]} {cpl_i[119]} {cpl_i[120]} {cpl_i[121]} {cpl_i[122]} {cpl_i[123]} {cpl_i[124]} {cpl_i[125]} {cpl_i[126]} {cpl_i[127]}}
   315.5 {{profiles_i[600]} {profiles_i[618]} {profiles_i[622]} {profiles_i[623]} {profiles_i[624]}}
   317.0 {{profiles_i[260]} {profiles_i[264]} {profiles_i[278]} {profiles_i[282]} {profiles_i[284]}}
   317.1 {{profiles_i[330]} {profiles_i[331]}}
@@ -76,7 +77,7 @@ dict set ila_port_budgets ila_cmd_if input {
   325.3 {{profiles_i[246]} {profiles_i[585]} {profiles_i[604]} {profiles_i[619]}}
   325.4 {{profiles_i[160]} {profiles_i[161]}}
   325.5 {{profiles_i[286]}}
-  325.6 {{profiles_i[405]} {profiles_i[407]} {profiles_i[434]} {profiles_i[449]}}
+  325.6 {{profiles_i[165]} {profiles_i[405]} {profiles_i[407]} {profiles_i[434]} {profiles_i[449]}}
   325.7 {{profiles_i[268]} {profiles_i[274]}}
   325.8 {{profiles_i[536]} {profiles_i[587]}}
   325.9 {{profiles_i[18]} {profiles_i[22]} {profiles_i[65]} {profiles_i[67]}}
@@ -95,7 +96,7 @@ dict set ila_port_budgets ila_cmd_if input {
   328.3 {{profiles_i[345]} {profiles_i[347]} {profiles_i[351]} {profiles_i[424]} {profiles_i[425]} {profiles_i[428]} {profiles_i[617]} {profiles_i[620]} {profiles_i[629]}}
   328.4 {{profiles_i[12]} {profiles_i[143]} {profiles_i[145]}}
   328.5 {{profiles_i[276]} {profiles_i[370]} {profiles_i[431]}}
-  328.6 {{profiles_i[271]} {profiles_i[315]}}
+  328.6 {{profiles_i[271]} {profiles_i[315]} {profiles_i[673]}}
   328.7 {{profiles_i[171]} {profiles_i[193]} {profiles_i[265]} {profiles_i[281]}}
   328.8 {{profiles_i[109]}}
   328.9 {{profiles_i[7]} {profiles_i[85]} {profiles_i[88]} {profiles_i[538]}}
@@ -114,13 +115,13 @@ dict set ila_port_budgets ila_cmd_if input {
   330.5 {{profiles_i[197]} {profiles_i[575]} {profiles_i[577]}}
   330.7 {{profiles_i[34]}}
   330.8 {{profiles_i[235]} {profiles_i[237]}}
-  330.9 {{profiles_i[333]}}
   331.1 {{profiles_i[639]}}
   331.3 {{profiles_i[526]} {profiles_i[597]} {profiles_i[603]} {profiles_i[628]}}
   331.4 {{profiles_i[400]} {profiles_i[404]} {profiles_i[406]} {profiles_i[412]}}
-  331.7 {{profiles_i[60]} {profiles_i[64]} {profiles_i[66]} {profiles_i[72]} {profiles_i[165]}}
+  331.5 {{profiles_i[336]}}
+  331.7 {{profiles_i[60]} {profiles_i[64]} {profiles_i[66]} {profiles_i[72]}}
   331.8 {{profiles_i[186]} {profiles_i[288]} {profiles_i[334]} {profiles_i[590]} {profiles_i[609]}}
-  331.9 {{profiles_i[636]} {profiles_i[645]} {profiles_i[673]}}
+  331.9 {{profiles_i[636]} {profiles_i[645]}}
   332.0 {{profiles_i[257]} {profiles_i[263]} {profiles_i[633]}}
   332.1 {{profiles_i[438]} {profiles_i[439]} {profiles_i[444]}}
   332.2 {{profiles_i[588]} {profiles_i[602]}}
@@ -130,16 +131,16 @@ dict set ila_port_budgets ila_cmd_if input {
   332.9 {{profiles_i[26]} {profiles_i[76]} {profiles_i[248]} {profiles_i[262]}}
   333.0 {{profiles_i[245]}}
   333.1 {{profiles_i[293]} {profiles_i[314]}}
-  333.2 {{profiles_i[82]} {profiles_i[365]} {profiles_i[375]} {profiles_i[376]} {profiles_i[388]} {profiles_i[392]} {profiles_i[394]} {profiles_i[430]} {profiles_i[436]} {profiles_i[442]} {profiles_i[448]} {profiles_i[452]} {profiles_i[453]} {profiles_i[454]} {profiles_i[563]}}
-  333.3 {{profiles_i[75]} {profiles_i[79]} {profiles_i[204]} {profiles_i[358]} {profiles_i[362]} {profiles_i[631]} {profiles_i[634]} {profiles_i[640]} {profiles_i[642]} {profiles_i[643]} {profiles_i[649]} {profiles_i[651]} {profiles_i[652]} {profiles_i[654]}}
-  333.5 {{profiles_i[175]} {profiles_i[181]} {profiles_i[196]} {profiles_i[247]} {profiles_i[336]} {profiles_i[573]}}
+  333.2 {{profiles_i[82]} {profiles_i[338]} {profiles_i[365]} {profiles_i[375]} {profiles_i[376]} {profiles_i[388]} {profiles_i[392]} {profiles_i[394]} {profiles_i[430]} {profiles_i[436]} {profiles_i[442]} {profiles_i[448]} {profiles_i[452]} {profiles_i[453]} {profiles_i[454]} {profiles_i[563]}}
+  333.3 {{profiles_i[75]} {profiles_i[79]} {profiles_i[204]} {profiles_i[333]} {profiles_i[358]} {profiles_i[362]} {profiles_i[631]} {profiles_i[634]} {profiles_i[640]} {profiles_i[642]} {profiles_i[643]} {profiles_i[649]} {profiles_i[651]} {profiles_i[652]} {profiles_i[654]}}
+  333.5 {{profiles_i[175]} {profiles_i[181]} {profiles_i[196]} {profiles_i[247]} {profiles_i[573]}}
   333.6 {{profiles_i[35]} {profiles_i[36]} {profiles_i[37]} {profiles_i[43]} {profiles_i[48]} {profiles_i[52]} {profiles_i[54]} {profiles_i[90]} {profiles_i[94]} {profiles_i[96]} {profiles_i[108]} {profiles_i[112]} {profiles_i[114]} {profiles_i[210]} {profiles_i[506]}}
   333.7 {{profiles_i[354]} {profiles_i[371]} {profiles_i[377]} {profiles_i[382]} {profiles_i[383]} {profiles_i[463]} {profiles_i[466]} {profiles_i[475]}}
   333.8 {{profiles_i[77]} {profiles_i[233]} {profiles_i[461]} {profiles_i[464]} {profiles_i[470]} {profiles_i[472]} {profiles_i[473]} {profiles_i[479]} {profiles_i[481]} {profiles_i[482]} {profiles_i[484]} {profiles_i[519]} {profiles_i[550]} {profiles_i[583]}}
   333.9 {{profiles_i[223]} {profiles_i[291]} {profiles_i[294]} {profiles_i[296]} {profiles_i[300]} {profiles_i[302]} {profiles_i[303]} {profiles_i[305]} {profiles_i[309]} {profiles_i[311]} {profiles_i[312]} {profiles_i[555]}}
   334.0 {{profiles_i[340]} {profiles_i[344]} {profiles_i[346]} {profiles_i[350]} {profiles_i[353]} {profiles_i[401]}}
   334.1 {{profiles_i[413]} {profiles_i[465]}}
-  334.2 {{profiles_i[121]} {profiles_i[124]} {profiles_i[126]} {profiles_i[130]} {profiles_i[132]} {profiles_i[133]} {profiles_i[135]} {profiles_i[139]} {profiles_i[141]} {profiles_i[142]} {profiles_i[144]} {profiles_i[548]} {profiles_i[566]}}
+  334.2 {{profiles_i[121]} {profiles_i[124]} {profiles_i[126]} {profiles_i[130]} {profiles_i[132]} {profiles_i[133]} {profiles_i[135]} {profiles_i[139]} {profiles_i[141]} {profiles_i[142]} {profiles_i[144]} {profiles_i[548]} {profiles_i[566]} {profiles_i[675]}}
   334.3 {{profiles_i[14]} {profiles_i[105]}}
   334.4 {{profiles_i[441]} {profiles_i[572]} {profiles_i[677]}}
   334.5 {{profiles_i[125]} {profiles_i[179]}}
@@ -150,7 +151,7 @@ dict set ila_port_budgets ila_cmd_if input {
   335.0 {{profiles_i[8]}}
   335.1 {{profiles_i[15]} {profiles_i[73]} {profiles_i[115]}}
   335.2 {{profiles_i[243]} {profiles_i[285]}}
-  335.3 {{profiles_i[227]} {profiles_i[549]} {profiles_i[554]}}
+  335.3 {{profiles_i[227]} {profiles_i[549]} {profiles_i[554]} {profiles_i[678]}}
   335.5 {{profiles_i[44]}}
   335.7 {{profiles_i[551]}}
   335.8 {{profiles_i[408]} {profiles_i[411]}}
@@ -169,42 +170,41 @@ dict set ila_port_budgets ila_cmd_if input {
   337.5 {{profiles_i[337]}}
   337.6 {{profiles_i[367]}}
   337.7 {{profiles_i[352]} {profiles_i[355]} {profiles_i[410]} {profiles_i[679]}}
-  337.8 {{profiles_i[100]}}
-  337.9 {{profiles_i[117]} {profiles_i[172]} {profiles_i[190]} {profiles_i[256]} {profiles_i[338]} {profiles_i[409]}}
+  337.8 {{profiles_i[100]} {profiles_i[505]}}
+  337.9 {{profiles_i[117]} {profiles_i[172]} {profiles_i[190]} {profiles_i[256]} {profiles_i[409]}}
   338.0 {{profiles_i[187]} {profiles_i[199]} {profiles_i[356]} {profiles_i[458]} {profiles_i[467]}}
   338.1 {{profiles_i[70]} {profiles_i[381]} {profiles_i[474]}}
   338.2 {{profiles_i[2]} {profiles_i[57]} {profiles_i[69]} {profiles_i[86]} {profiles_i[182]} {profiles_i[379]} {profiles_i[384]} {profiles_i[433]}}
-  338.4 {{profiles_i[16]} {profiles_i[118]} {profiles_i[397]}}
+  338.4 {{profiles_i[16]} {profiles_i[118]} {profiles_i[168]} {profiles_i[397]}}
   338.5 {{profiles_i[93]} {profiles_i[127]}}
   338.6 {{profiles_i[41]} {profiles_i[99]} {profiles_i[134]} {profiles_i[214]} {profiles_i[456]} {profiles_i[476]}}
   338.7 {{profiles_i[366]} {profiles_i[422]} {profiles_i[427]}}
-  338.8 {{profiles_i[39]} {profiles_i[415]}}
+  338.8 {{profiles_i[39]} {profiles_i[335]} {profiles_i[415]} {profiles_i[503]}}
   339.0 {{profiles_i[74]} {profiles_i[116]} {profiles_i[250]} {profiles_i[432]}}
   339.1 {{profiles_i[644]}}
   339.2 {{profiles_i[87]} {profiles_i[349]} {profiles_i[378]} {profiles_i[380]} {profiles_i[396]} {profiles_i[417]}}
   339.3 {{profiles_i[80]} {profiles_i[92]} {profiles_i[306]} {profiles_i[385]} {profiles_i[674]}}
   339.4 {{profiles_i[167]} {profiles_i[216]} {profiles_i[637]} {profiles_i[646]}}
   339.5 {{profiles_i[38]} {profiles_i[56]} {profiles_i[418]} {profiles_i[509]}}
-  339.6 {{profiles_i[304]} {profiles_i[543]} {profiles_i[556]} {profiles_i[561]} {profiles_i[568]} {profiles_i[678]}}
+  339.6 {{profiles_i[304]} {profiles_i[543]} {profiles_i[556]} {profiles_i[561]} {profiles_i[568]}}
   339.7 {{profiles_i[9]} {profiles_i[40]}}
   339.8 {{profiles_i[45]} {profiles_i[83]} rst_ni}
   340.0 {{profiles_i[78]} {profiles_i[164]} {profiles_i[297]} {profiles_i[423]}}
   340.1 {{profiles_i[228]}}
   340.2 {{profiles_i[203]} {profiles_i[221]}}
-  340.4 {{profiles_i[163]} {profiles_i[542]} {profiles_i[557]} {profiles_i[560]} {profiles_i[569]}}
+  340.4 {{profiles_i[542]} {profiles_i[557]} {profiles_i[560]} {profiles_i[569]}}
   340.5 {{profiles_i[129]}}
-  340.8 {{profiles_i[675]}}
   341.0 {{profiles_i[202]} {profiles_i[217]} {profiles_i[220]} {profiles_i[229]}}
+  341.3 {{profiles_i[508]}}
   341.6 {{profiles_i[507]}}
-  341.7 {{profiles_i[508]}}
   342.0 {{profiles_i[403]}}
   342.3 {{profiles_i[63]}}
   342.4 {{profiles_i[446]}}
   342.5 {{profiles_i[451]}}
-  342.6 {{profiles_i[361]} {profiles_i[503]}}
+  342.6 {{profiles_i[361]}}
   342.8 {{profiles_i[402]}}
   342.9 {{profiles_i[106]}}
-  343.0 {{profiles_i[111]} {profiles_i[368]} {profiles_i[635]}}
+  343.0 {{profiles_i[111]} {profiles_i[163]} {profiles_i[368]} {profiles_i[635]}}
   343.1 {{profiles_i[62]} {profiles_i[343]} {profiles_i[348]} {profiles_i[421]}}
   343.3 {{profiles_i[136]} {profiles_i[386]} {profiles_i[450]}}
   343.4 {{profiles_i[360]} {profiles_i[447]} {profiles_i[459]}}
@@ -218,28 +218,20 @@ dict set ila_port_budgets ila_cmd_if input {
   344.8 {{profiles_i[372]} {profiles_i[399]}}
   345.2 {{profiles_i[339]}}
   345.3 {{profiles_i[59]}}
-  345.5 {{profiles_i[505]}}
-  345.6 {{profiles_i[168]}}
-  347.3 {{profiles_i[335]}}
-  370.9 {cpl_valid_i}
-  416.2 {{cpl_i[0]} {cpl_i[1]} {cpl_i[2]} {cpl_i[3]} {cpl_i[4]} {cpl_i[5]} {cpl_i[6]} {cpl_i[127]}}
-  449.5 {{cpl_i[7]} {cpl_i[8]} {cpl_i[9]} {cpl_i[10]} {cpl_i[11]} {cpl_i[12]} {cpl_i[13]} {cpl_i[14]} {cpl_i[15]} {cpl_i[16]} {cpl_i[17]}}
-  463.1 {{cpl_i[118]} {cpl_i[119]} {cpl_i[120]} {cpl_i[121]} {cpl_i[122]} {cpl_i[123]} {cpl_i[124]} {cpl_i[125]} {cpl_i[126]}}
-  463.8 {{cpl_i[18]} {cpl_i[19]} {cpl_i[20]} {cpl_i[21]} {cpl_i[22]} {cpl_i[23]} {cpl_i[24]} {cpl_i[25]} {cpl_i[26]} {cpl_i[27]} {cpl_i[28]} {cpl_i[29]} {cpl_i[30]} {cpl_i[31]} {cpl_i[32]} {cpl_i[33]} {cpl_i[34]} {cpl_i[35]} {cpl_i[36]} {cpl_i[37]} {cpl_i[38]} {cpl_i[39]} {cpl_i[40]} {cpl_i[41]} {cpl_i[42]} {cpl_i[43]} {cpl_i[44]} {cpl_i[45]} {cpl_i[46]} {cpl_i[47]} {cpl_i[48]} {cpl_i[49]} {cpl_i[50]} {cpl_i[51]} {cpl_i[52]} {cpl_i[53]} {cpl_i[54]} {cpl_i[55]} {cpl_i[56]} {cpl_i[57]} {cpl_i[58]} {cpl_i[59]} {cpl_i[60]} {cpl_i[61]} {cpl_i[62]} {cpl_i[63]} {cpl_i[64]} {cpl_i[65]} {cpl_i[66]} {cpl_i[67]} {cpl_i[68]} {cpl_i[69]} {cpl_i[70]} {cpl_i[71]} {cpl_i[72]} {cpl_i[73]} {cpl_i[74]} {cpl_i[75]} {cpl_i[76]} {cpl_i[77]} {cpl_i[78]} {cpl_i[79]} {cpl_i[80]} {cpl_i[81]} {cpl_i[82]} {cpl_i[83]} {cpl_i[84]} {cpl_i[85]} {cpl_i[86]} {cpl_i[87]} {cpl_i[88]} {cpl_i[89]} {cpl_i[90]} {cpl_i[91]} {cpl_i[92]} {cpl_i[93]} {cpl_i[94]} {cpl_i[95]} {cpl_i[96]} {cpl_i[97]} {cpl_i[98]} {cpl_i[99]} {cpl_i[100]} {cpl_i[101]} {cpl_i[102]} {cpl_i[103]} {cpl_i[104]} {cpl_i[105]} {cpl_i[106]} {cpl_i[107]} {cpl_i[108]} {cpl_i[109]} {cpl_i[110]} {cpl_i[111]} {cpl_i[112]} {cpl_i[113]} {cpl_i[114]} {cpl_i[115]} {cpl_i[116]} {cpl_i[117]}}
+  366.8 {cpl_valid_i}
   465.2 {cmd_ready_i}
   644.4 {{cmd_tdata_i[0]} {cmd_tdata_i[1]} {cmd_tdata_i[2]} {cmd_tdata_i[3]} {cmd_tdata_i[4]} {cmd_tdata_i[5]} {cmd_tdata_i[6]} {cmd_tdata_i[7]} {cmd_tdata_i[8]} {cmd_tdata_i[9]} {cmd_tdata_i[10]} {cmd_tdata_i[11]} {cmd_tdata_i[12]} {cmd_tdata_i[13]} {cmd_tdata_i[14]} {cmd_tdata_i[15]} {cmd_tdata_i[16]} {cmd_tdata_i[17]} {cmd_tdata_i[18]} {cmd_tdata_i[19]} {cmd_tdata_i[20]} {cmd_tdata_i[21]} {cmd_tdata_i[22]} {cmd_tdata_i[23]} {cmd_tdata_i[24]} {cmd_tdata_i[25]} {cmd_tdata_i[26]} {cmd_tdata_i[27]} {cmd_tdata_i[28]} {cmd_tdata_i[29]} {cmd_tdata_i[30]} {cmd_tdata_i[31]} {cmd_tdata_i[32]} {cmd_tdata_i[33]} {cmd_tdata_i[34]} {cmd_tdata_i[35]} {cmd_tdata_i[36]} {cmd_tdata_i[37]} {cmd_tdata_i[38]} {cmd_tdata_i[39]} {cmd_tdata_i[40]} {cmd_tdata_i[41]} {cmd_tdata_i[42]} {cmd_tdata_i[43]} {cmd_tdata_i[44]} {cmd_tdata_i[45]} {cmd_tdata_i[46]} {cmd_tdata_i[47]} {cmd_tdata_i[48]} {cmd_tdata_i[49]} {cmd_tdata_i[50]} {cmd_tdata_i[51]} {cmd_tdata_i[52]} {cmd_tdata_i[53]} {cmd_tdata_i[54]} {cmd_tdata_i[55]} {cmd_tdata_i[56]} {cmd_tdata_i[57]} {cmd_tdata_i[58]} {cmd_tdata_i[59]} {cmd_tdata_i[60]} {cmd_tdata_i[61]} {cmd_tdata_i[62]} {cmd_tdata_i[63]} {cmd_tdata_i[64]} {cmd_tdata_i[65]} {cmd_tdata_i[66]} {cmd_tdata_i[67]} {cmd_tdata_i[68]} {cmd_tdata_i[69]} {cmd_tdata_i[70]} {cmd_tdata_i[71]} {cmd_tdata_i[72]} {cmd_tdata_i[73]} {cmd_tdata_i[74]} {cmd_tdata_i[75]} {cmd_tdata_i[76]} {cmd_tdata_i[77]} {cmd_tdata_i[78]} {cmd_tdata_i[79]} {cmd_tdata_i[80]} {cmd_tdata_i[81]} {cmd_tdata_i[82]} {cmd_tdata_i[83]} {cmd_tdata_i[84]} {cmd_tdata_i[85]} {cmd_tdata_i[86]} {cmd_tdata_i[87]} {cmd_tdata_i[88]} {cmd_tdata_i[89]} {cmd_tdata_i[90]} {cmd_tdata_i[91]} {cmd_tdata_i[92]} {cmd_tdata_i[93]} {cmd_tdata_i[94]} {cmd_tdata_i[95]} {cmd_tdata_i[96]} {cmd_tdata_i[97]} {cmd_tdata_i[98]} {cmd_tdata_i[99]} {cmd_tdata_i[100]} {cmd_tdata_i[101]} {cmd_tdata_i[102]} {cmd_tdata_i[103]} {cmd_tdata_i[104]} {cmd_tdata_i[105]} {cmd_tdata_i[106]} {cmd_tdata_i[107]} {cmd_tdata_i[108]} {cmd_tdata_i[109]} {cmd_tdata_i[110]} {cmd_tdata_i[111]} {cmd_tdata_i[112]} {cmd_tdata_i[113]} {cmd_tdata_i[114]} {cmd_tdata_i[115]} {cmd_tdata_i[116]} {cmd_tdata_i[117]} {cmd_tdata_i[118]} {cmd_tdata_i[119]} {cmd_tdata_i[120]} {cmd_tdata_i[121]} {cmd_tdata_i[122]} {cmd_tdata_i[123]} {cmd_tdata_i[124]} {cmd_tdata_i[125]} {cmd_tdata_i[126]} {cmd_tdata_i[127]} cmd_tlast_i cmd_tvalid_i cpl_tready_i}
 }
 dict set ila_port_budgets ila_cmd_if output {
   44.0 {{cmd_o[987]} {cmd_o[988]} {cmd_o[995]} {cmd_o[996]} cpl_tlast_o}
   300.4 {{cmd_o[5]} {cmd_o[29]} {cmd_o[101]} {cmd_o[167]}}
-  300.6 {{cmd_o[17]} {cmd_o[23]} {cmd_o[35]} {cmd_o[41]} {cmd_o[53]} {cmd_o[59]} {cmd_o[65]} {cmd_o[71]} {cmd_o[77]} {cmd_o[83]} {cmd_o[89]} {cmd_o[95]} {cmd_o[107]} {cmd_o[113]} {cmd_o[119]} {cmd_o[147]} {cmd_o[148]} {cmd_o[149]} {cmd_o[150]} {cmd_o[151]} {cmd_o[152]} {cmd_o[153]} {cmd_o[154]} {cmd_o[155]} {cmd_o[156]} {cmd_o[157]} {cmd_o[158]} {cmd_o[159]} {cmd_o[160]} {cmd_o[161]} {cmd_o[162]} {cmd_o[163]} {cmd_o[165]} {cmd_o[166]} {cmd_o[170]} {cmd_o[171]} {cmd_o[172]} {cmd_o[173]} {cmd_o[174]} {cmd_o[175]} {cmd_o[176]} {cmd_o[177]} {cmd_o[178]} {cmd_o[179]} {cmd_o[180]} {cmd_o[181]} {cmd_o[182]} {cmd_o[183]} {cmd_o[184]} {cmd_o[185]} {cmd_o[186]} {cmd_o[187]} {cmd_o[188]} {cmd_o[189]} {cmd_o[190]} {cmd_o[191]} {cmd_o[192]} {cmd_o[193]} {cmd_o[194]} {cmd_o[195]} {cmd_o[196]} {cmd_o[197]} {cmd_o[198]} {cmd_o[199]} {cmd_o[200]} {cmd_o[201]} {cmd_o[202]} {cmd_o[203]} {cmd_o[204]} {cmd_o[205]} {cmd_o[206]} {cmd_o[207]} {cmd_o[208]} {cmd_o[209]} {cmd_o[210]} {cmd_o[211]} {cmd_o[212]} {cmd_o[213]} {cmd_o[214]} {cmd_o[215]} {cmd_o[216]} {cmd_o[217]} {cmd_o[218]} {cmd_o[219]} {cmd_o[220]} {cmd_o[221]} {cmd_o[222]} {cmd_o[223]} {cmd_o[224]} {cmd_o[225]} {cmd_o[226]} {cmd_o[227]} {cmd_o[228]} {cmd_o[229]} {cmd_o[230]} {cmd_o[231]} {cmd_o[232]} {cmd_o[233]} {cmd_o[234]} {cmd_o[235]} {cmd_o[236]} {cmd_o[237]} {cmd_o[238]} {cmd_o[239]} {cmd_o[240]} {cmd_o[241]} {cmd_o[242]} {cmd_o[243]} {cmd_o[244]} {cmd_o[245]} {cmd_o[246]} {cmd_o[247]} {cmd_o[248]} {cmd_o[249]} {cmd_o[250]} {cmd_o[251]} {cmd_o[252]} {cmd_o[253]} {cmd_o[254]} {cmd_o[255]} {cmd_o[256]} {cmd_o[257]} {cmd_o[258]} {cmd_o[259]} {cmd_o[260]} {cmd_o[261]} {cmd_o[262]} {cmd_o[263]} {cmd_o[264]} {cmd_o[265]} {cmd_o[266]} {cmd_o[267]} {cmd_o[268]} {cmd_o[269]} {cmd_o[270]} {cmd_o[271]} {cmd_o[272]} {cmd_o[273]} {cmd_o[274]} {cmd_o[275]} {cmd_o[276]} {cmd_o[277]} {cmd_o[278]} {cmd_o[279]} {cmd_o[280]} {cmd_o[281]} {cmd_o[282]} {cmd_o[283]} {cmd_o[284]} {cmd_o[285]} {cmd_o[286]} {cmd_o[287]} {cmd_o[288]} {cmd_o[289]} {cmd_o[290]} {cmd_o[291]} {cmd_o[292]} {cmd_o[293]} {cmd_o[294]} {cmd_o[295]} {cmd_o[296]} {cmd_o[297]} {cmd_o[298]} {cmd_o[299]} {cmd_o[300]} {cmd_o[301]} {cmd_o[302]} {cmd_o[303]} {cmd_o[304]} {cmd_o[305]} {cmd_o[306]} {cmd_o[307]} {cmd_o[308]} {cmd_o[309]} {cmd_o[310]} {cmd_o[311]} {cmd_o[312]} {cmd_o[313]} {cmd_o[314]} {cmd_o[315]} {cmd_o[316]} {cmd_o[317]} {cmd_o[318]} {cmd_o[319]} {cmd_o[320]} {cmd_o[321]} {cmd_o[322]} {cmd_o[323]} {cmd_o[324]} {cmd_o[325]} {cmd_o[326]} {cmd_o[327]} {cmd_o[328]} {cmd_o[329]} {cmd_o[330]} {cmd_o[331]} {cmd_o[332]} {cmd_o[333]} {cmd_o[334]} {cmd_o[335]} {cmd_o[336]} {cmd_o[337]} {cmd_o[338]} {cmd_o[339]} {cmd_o[340]} {cmd_o[341]} {cmd_o[342]} {cmd_o[343]} {cmd_o[344]} {cmd_o[345]} {cmd_o[346]} {cmd_o[347]} {cmd_o[348]} {cmd_o[349]} {cmd_o[350]} {cmd_o[351]} {cmd_o[352]} {cmd_o[353]} {cmd_o[354]} {cmd_o[355]} {cmd_o[356]} {cmd_o[357]} {cmd_o[358]} {cmd_o[359]} {cmd_o[360]} {cmd_o[361]} {cmd_o[362]} {cmd_o[363]} {cmd_o[364]} {cmd_o[365]} {cmd_o[366]} {cmd_o[367]} {cmd_o[368]} {cmd_o[369]} {cmd_o[370]} {cmd_o[371]} {cmd_o[372]} {cmd_o[373]} {cmd_o[374]} {cmd_o[375]} {cmd_o[376]} {cmd_o[377]} {cmd_o[378]} {cmd_o[379]} {cmd_o[380]} {cmd_o[381]} {cmd_o[382]} {cmd_o[383]} {cmd_o[384]} {cmd_o[385]} {cmd_o[386]} {cmd_o[387]} {cmd_o[388]} {cmd_o[389]} {cmd_o[390]} {cmd_o[391]} {cmd_o[392]} {cmd_o[393]} {cmd_o[394]} {cmd_o[395]} {cmd_o[396]} {cmd_o[397]} {cmd_o[398]} {cmd_o[399]} {cmd_o[400]} {cmd_o[401]} {cmd_o[402]} {cmd_o[403]} {cmd_o[404]} {cmd_o[405]} {cmd_o[406]} {cmd_o[407]} {cmd_o[408]} {cmd_o[409]} {cmd_o[410]} {cmd_o[411]} {cmd_o[412]} {cmd_o[413]} {cmd_o[414]} {cmd_o[415]} {cmd_o[416]} {cmd_o[417]} {cmd_o[418]} {cmd_o[419]} {cmd_o[420]} {cmd_o[421]} {cmd_o[422]} {cmd_o[423]} {cmd_o[424]} {cmd_o[425]} {cmd_o[426]} {cmd_o[427]} {cmd_o[428]} {cmd_o[429]} {cmd_o[430]} {cmd_o[431]} {cmd_o[432]} {cmd_o[433]} {cmd_o[434]} {cmd_o[435]} {cmd_o[436]} {cmd_o[437]} {cmd_o[438]} {cmd_o[439]} {cmd_o[440]} {cmd_o[441]} {cmd_o[442]} {cmd_o[443]} {cmd_o[444]} {cmd_o[445]} {cmd_o[446]} {cmd_o[447]} {cmd_o[448]} {cmd_o[449]} {cmd_o[450]} {cmd_o[451]} {cmd_o[452]} {cmd_o[453]} {cmd_o[454]} {cmd_o[455]} {cmd_o[456]} {cmd_o[457]} {cmd_o[458]} {cmd_o[459]} {cmd_o[460]} {cmd_o[461]} {cmd_o[462]} {cmd_o[463]} {cmd_o[464]} {cmd_o[465]} {cmd_o[466]} {cmd_o[467]} {cmd_o[468]} {cmd_o[469]} {cmd_o[470]} {cmd_o[471]} {cmd_o[472]} {cmd_o[473]} {cmd_o[474]} {cmd_o[475]} {cmd_o[476]} {cmd_o[477]} {cmd_o[478]} {cmd_o[479]} {cmd_o[480]} {cmd_o[481]} {cmd_o[482]} {cmd_o[483]} {cmd_o[484]} {cmd_o[485]} {cmd_o[486]} {cmd_o[487]} {cmd_o[488]} {cmd_o[489]} {cmd_o[490]} {cmd_o[491]} {cmd_o[492]} {cmd_o[493]} {cmd_o[494]} {cmd_o[495]} {cmd_o[496]} {cmd_o[497]} {cmd_o[498]} {cmd_o[499]} {cmd_o[500]} {cmd_o[501]} {cmd_o[502]} {cmd_o[503]} {cmd_o[504]} {cmd_o[505]} {cmd_o[506]} {cmd_o[507]} {cmd_o[508]} {cmd_o[509]} {cmd_o[510]} {cmd_o[511]} {cmd_o[512]} {cmd_o[513]} {cmd_o[514]} {cmd_o[515]} {cmd_o[516]} {cmd_o[517]} {cmd_o[518]} {cmd_o[519]} {cmd_o[520]} {cmd_o[521]} {cmd_o[522]} {cmd_o[523]} {cmd_o[524]} {cmd_o[525]} {cmd_o[526]} {cmd_o[527]} {cmd_o[528]} {cmd_o[529]} {cmd_o[530]} {cmd_o[531]} {cmd_o[532]} {cmd_o[533]} {cmd_o[534]} {cmd_o[535]} {cmd_o[536]} {cmd_o[537]} {cmd_o[538]} {cmd_o[539]} {cmd_o[540]} {cmd_o[541]} {cmd_o[542]} {cmd_o[543]} {cmd_o[544]} {cmd_o[545]} {cmd_o[546]} {cmd_o[547]} {cmd_o[548]} {cmd_o[549]} {cmd_o[550]} {cmd_o[551]} {cmd_o[552]} {cmd_o[553]} {cmd_o[554]} {cmd_o[555]} {cmd_o[556]} {cmd_o[557]} {cmd_o[558]} {cmd_o[559]} {cmd_o[560]} {cmd_o[561]} {cmd_o[562]} {cmd_o[563]} {cmd_o[564]} {cmd_o[565]} {cmd_o[566]} {cmd_o[567]} {cmd_o[568]} {cmd_o[569]} {cmd_o[570]} {cmd_o[571]} {cmd_o[572]} {cmd_o[573]} {cmd_o[574]} {cmd_o[575]} {cmd_o[576]} {cmd_o[577]} {cmd_o[578]} {cmd_o[579]} {cmd_o[580]} {cmd_o[581]} {cmd_o[582]} {cmd_o[583]} {cmd_o[584]} {cmd_o[585]} {cmd_o[586]} {cmd_o[587]} {cmd_o[588]} {cmd_o[589]} {cmd_o[590]} {cmd_o[591]} {cmd_o[592]} {cmd_o[593]} {cmd_o[594]} {cmd_o[595]} {cmd_o[596]} {cmd_o[597]} {cmd_o[598]} {cmd_o[599]} {cmd_o[600]} {cmd_o[601]} {cmd_o[602]} {cmd_o[603]} {cmd_o[604]} {cmd_o[605]} {cmd_o[606]} {cmd_o[607]} {cmd_o[608]} {cmd_o[609]} {cmd_o[610]} {cmd_o[611]} {cmd_o[612]} {cmd_o[613]} {cmd_o[614]} {cmd_o[615]} {cmd_o[616]} {cmd_o[617]} {cmd_o[618]} {cmd_o[619]} {cmd_o[620]} {cmd_o[621]} {cmd_o[622]} {cmd_o[623]} {cmd_o[624]} {cmd_o[625]} {cmd_o[626]} {cmd_o[627]} {cmd_o[628]} {cmd_o[629]} {cmd_o[630]} {cmd_o[631]} {cmd_o[632]} {cmd_o[633]} {cmd_o[634]} {cmd_o[635]} {cmd_o[636]} {cmd_o[637]} {cmd_o[638]} {cmd_o[639]} {cmd_o[640]} {cmd_o[641]} {cmd_o[642]} {cmd_o[643]} {cmd_o[644]} {cmd_o[645]} {cmd_o[646]} {cmd_o[647]} {cmd_o[648]} {cmd_o[649]} {cmd_o[650]} {cmd_o[651]} {cmd_o[652]} {cmd_o[653]} {cmd_o[654]} {cmd_o[655]} {cmd_o[656]} {cmd_o[657]} {cmd_o[658]} {cmd_o[659]} {cmd_o[660]} {cmd_o[661]} {cmd_o[662]} {cmd_o[663]} {cmd_o[664]} {cmd_o[665]} {cmd_o[666]} {cmd_o[667]} {cmd_o[668]} {cmd_o[669]} {cmd_o[670]} {cmd_o[671]} {cmd_o[672]} {cmd_o[673]} {cmd_o[674]} {cmd_o[675]} {cmd_o[676]} {cmd_o[677]} {cmd_o[678]} {cmd_o[679]} {cmd_o[680]} {cmd_o[681]} {cmd_o[682]} {cmd_o[683]} {cmd_o[684]} {cmd_o[685]} {cmd_o[686]} {cmd_o[687]} {cmd_o[688]} {cmd_o[689]} {cmd_o[690]} {cmd_o[691]} {cmd_o[692]} {cmd_o[693]} {cmd_o[694]} {cmd_o[695]} {cmd_o[696]} {cmd_o[697]} {cmd_o[698]} {cmd_o[699]} {cmd_o[700]} {cmd_o[701]} {cmd_o[702]} {cmd_o[703]} {cmd_o[704]} {cmd_o[705]} {cmd_o[706]} {cmd_o[707]} {cmd_o[708]} {cmd_o[709]} {cmd_o[710]} {cmd_o[711]} {cmd_o[712]} {cmd_o[713]} {cmd_o[714]} {cmd_o[715]} {cmd_o[716]} {cmd_o[717]} {cmd_o[718]} {cmd_o[719]} {cmd_o[720]} {cmd_o[721]} {cmd_o[722]} {cmd_o[723]} {cmd_o[724]} {cmd_o[725]} {cmd_o[726]} {cmd_o[727]} {cmd_o[728]} {cmd_o[729]} {cmd_o[730]} {cmd_o[731]} {cmd_o[732]} {cmd_o[733]} {cmd_o[734]} {cmd_o[735]} {cmd_o[736]} {cmd_o[737]} {cmd_o[738]} {cmd_o[739]} {cmd_o[740]} {cmd_o[741]} {cmd_o[742]} {cmd_o[743]} {cmd_o[744]} {cmd_o[745]} {cmd_o[746]} {cmd_o[747]} {cmd_o[748]} {cmd_o[749]} {cmd_o[750]} {cmd_o[751]} {cmd_o[752]} {cmd_o[753]} {cmd_o[754]} {cmd_o[755]} {cmd_o[756]} {cmd_o[757]} {cmd_o[758]} {cmd_o[759]} {cmd_o[760]} {cmd_o[761]} {cmd_o[762]} {cmd_o[763]} {cmd_o[764]} {cmd_o[765]} {cmd_o[766]} {cmd_o[767]} {cmd_o[768]} {cmd_o[769]} {cmd_o[770]} {cmd_o[771]} {cmd_o[772]} {cmd_o[773]} {cmd_o[774]} {cmd_o[775]} {cmd_o[776]} {cmd_o[777]} {cmd_o[778]} {cmd_o[779]} {cmd_o[780]} {cmd_o[781]} {cmd_o[782]} {cmd_o[783]} {cmd_o[784]} {cmd_o[785]} {cmd_o[786]} {cmd_o[787]} {cmd_o[788]} {cmd_o[789]} {cmd_o[790]} {cmd_o[791]} {cmd_o[792]} {cmd_o[793]} {cmd_o[794]} {cmd_o[795]} {cmd_o[796]} {cmd_o[797]} {cmd_o[798]} {cmd_o[799]} {cmd_o[800]} {cmd_o[801]} {cmd_o[802]} {cmd_o[803]} {cmd_o[804]} {cmd_o[805]} {cmd_o[806]} {cmd_o[807]} {cmd_o[808]} {cmd_o[809]} {cmd_o[810]} {cmd_o[811]} {cmd_o[812]} {cmd_o[813]} {cmd_o[814]} {cmd_o[815]} {cmd_o[816]} {cmd_o[817]} {cmd_o[818]} {cmd_o[819]} {cmd_o[820]} {cmd_o[821]} {cmd_o[822]} {cmd_o[823]} {cmd_o[824]} {cmd_o[825]} {cmd_o[826]} {cmd_o[827]} {cmd_o[828]} {cmd_o[829]} {cmd_o[830]} {cmd_o[831]} {cmd_o[832]} {cmd_o[833]} {cmd_o[834]} {cmd_o[835]} {cmd_o[836]} {cmd_o[837]} {cmd_o[838]} {cmd_o[839]} {cmd_o[840]} {cmd_o[841]} {cmd_o[842]} {cmd_o[843]} {cmd_o[844]} {cmd_o[845]} {cmd_o[846]} {cmd_o[847]} {cmd_o[848]} {cmd_o[849]} {cmd_o[850]} {cmd_o[851]} {cmd_o[852]} {cmd_o[853]} {cmd_o[854]} {cmd_o[855]} {cmd_o[856]} {cmd_o[857]} {cmd_o[858]} {cmd_o[859]} {cmd_o[860]} {cmd_o[861]} {cmd_o[862]} {cmd_o[863]} {cmd_o[864]} {cmd_o[865]} {cmd_o[866]} {cmd_o[867]} {cmd_o[868]} {cmd_o[869]} {cmd_o[870]} {cmd_o[871]} {cmd_o[872]} {cmd_o[873]} {cmd_o[970]} {cmd_o[971]} {cmd_o[972]} {cmd_o[973]} {cmd_o[974]} {cmd_o[975]} {cmd_o[976]} {cmd_o[977]} {cmd_o[978]} {cmd_o[979]} {cmd_o[980]} {cmd_o[981]} {cmd_o[982]} {cmd_o[983]} {cmd_o[984]}}
+  300.6 {{cmd_o[17]} {cmd_o[23]} {cmd_o[35]} {cmd_o[41]} {cmd_o[53]} {cmd_o[59]} {cmd_o[65]} {cmd_o[71]} {cmd_o[77]} {cmd_o[83]} {cmd_o[89]} {cmd_o[95]} {cmd_o[107]} {cmd_o[113]} {cmd_o[119]} {cmd_o[147]} {cmd_o[148]} {cmd_o[149]} {cmd_o[150]} {cmd_o[151]} {cmd_o[152]} {cmd_o[153]} {cmd_o[154]} {cmd_o[155]} {cmd_o[156]} {cmd_o[157]} {cmd_o[158]} {cmd_o[159]} {cmd_o[160]} {cmd_o[161]} {cmd_o[162]} {cmd_o[163]} {cmd_o[165]} {cmd_o[166]} {cmd_o[168]} {cmd_o[170]} {cmd_o[171]} {cmd_o[172]} {cmd_o[173]} {cmd_o[174]} {cmd_o[175]} {cmd_o[176]} {cmd_o[177]} {cmd_o[178]} {cmd_o[179]} {cmd_o[180]} {cmd_o[181]} {cmd_o[182]} {cmd_o[183]} {cmd_o[184]} {cmd_o[185]} {cmd_o[186]} {cmd_o[187]} {cmd_o[188]} {cmd_o[189]} {cmd_o[190]} {cmd_o[191]} {cmd_o[192]} {cmd_o[193]} {cmd_o[194]} {cmd_o[195]} {cmd_o[196]} {cmd_o[197]} {cmd_o[198]} {cmd_o[199]} {cmd_o[200]} {cmd_o[201]} {cmd_o[202]} {cmd_o[203]} {cmd_o[204]} {cmd_o[205]} {cmd_o[206]} {cmd_o[207]} {cmd_o[208]} {cmd_o[209]} {cmd_o[210]} {cmd_o[211]} {cmd_o[212]} {cmd_o[213]} {cmd_o[214]} {cmd_o[215]} {cmd_o[216]} {cmd_o[217]} {cmd_o[218]} {cmd_o[219]} {cmd_o[220]} {cmd_o[221]} {cmd_o[222]} {cmd_o[223]} {cmd_o[224]} {cmd_o[225]} {cmd_o[226]} {cmd_o[227]} {cmd_o[228]} {cmd_o[229]} {cmd_o[230]} {cmd_o[231]} {cmd_o[232]} {cmd_o[233]} {cmd_o[234]} {cmd_o[235]} {cmd_o[236]} {cmd_o[237]} {cmd_o[238]} {cmd_o[239]} {cmd_o[240]} {cmd_o[241]} {cmd_o[242]} {cmd_o[243]} {cmd_o[244]} {cmd_o[245]} {cmd_o[246]} {cmd_o[247]} {cmd_o[248]} {cmd_o[249]} {cmd_o[250]} {cmd_o[251]} {cmd_o[252]} {cmd_o[253]} {cmd_o[254]} {cmd_o[255]} {cmd_o[256]} {cmd_o[257]} {cmd_o[258]} {cmd_o[259]} {cmd_o[260]} {cmd_o[261]} {cmd_o[262]} {cmd_o[263]} {cmd_o[264]} {cmd_o[265]} {cmd_o[266]} {cmd_o[267]} {cmd_o[268]} {cmd_o[269]} {cmd_o[270]} {cmd_o[271]} {cmd_o[272]} {cmd_o[273]} {cmd_o[274]} {cmd_o[275]} {cmd_o[276]} {cmd_o[277]} {cmd_o[278]} {cmd_o[279]} {cmd_o[280]} {cmd_o[281]} {cmd_o[282]} {cmd_o[283]} {cmd_o[284]} {cmd_o[285]} {cmd_o[286]} {cmd_o[287]} {cmd_o[288]} {cmd_o[289]} {cmd_o[290]} {cmd_o[291]} {cmd_o[292]} {cmd_o[293]} {cmd_o[294]} {cmd_o[295]} {cmd_o[296]} {cmd_o[297]} {cmd_o[298]} {cmd_o[299]} {cmd_o[300]} {cmd_o[301]} {cmd_o[302]} {cmd_o[303]} {cmd_o[304]} {cmd_o[305]} {cmd_o[306]} {cmd_o[307]} {cmd_o[308]} {cmd_o[309]} {cmd_o[310]} {cmd_o[311]} {cmd_o[312]} {cmd_o[313]} {cmd_o[314]} {cmd_o[315]} {cmd_o[316]} {cmd_o[317]} {cmd_o[318]} {cmd_o[319]} {cmd_o[320]} {cmd_o[321]} {cmd_o[322]} {cmd_o[323]} {cmd_o[324]} {cmd_o[325]} {cmd_o[326]} {cmd_o[327]} {cmd_o[328]} {cmd_o[329]} {cmd_o[330]} {cmd_o[331]} {cmd_o[332]} {cmd_o[333]} {cmd_o[334]} {cmd_o[335]} {cmd_o[336]} {cmd_o[337]} {cmd_o[338]} {cmd_o[339]} {cmd_o[340]} {cmd_o[341]} {cmd_o[342]} {cmd_o[343]} {cmd_o[344]} {cmd_o[345]} {cmd_o[346]} {cmd_o[347]} {cmd_o[348]} {cmd_o[349]} {cmd_o[350]} {cmd_o[351]} {cmd_o[352]} {cmd_o[353]} {cmd_o[354]} {cmd_o[355]} {cmd_o[356]} {cmd_o[357]} {cmd_o[358]} {cmd_o[359]} {cmd_o[360]} {cmd_o[361]} {cmd_o[362]} {cmd_o[363]} {cmd_o[364]} {cmd_o[365]} {cmd_o[366]} {cmd_o[367]} {cmd_o[368]} {cmd_o[369]} {cmd_o[370]} {cmd_o[371]} {cmd_o[372]} {cmd_o[373]} {cmd_o[374]} {cmd_o[375]} {cmd_o[376]} {cmd_o[377]} {cmd_o[378]} {cmd_o[379]} {cmd_o[380]} {cmd_o[381]} {cmd_o[382]} {cmd_o[383]} {cmd_o[384]} {cmd_o[385]} {cmd_o[386]} {cmd_o[387]} {cmd_o[388]} {cmd_o[389]} {cmd_o[390]} {cmd_o[391]} {cmd_o[392]} {cmd_o[393]} {cmd_o[394]} {cmd_o[395]} {cmd_o[396]} {cmd_o[397]} {cmd_o[398]} {cmd_o[399]} {cmd_o[400]} {cmd_o[401]} {cmd_o[402]} {cmd_o[403]} {cmd_o[404]} {cmd_o[405]} {cmd_o[406]} {cmd_o[407]} {cmd_o[408]} {cmd_o[409]} {cmd_o[410]} {cmd_o[411]} {cmd_o[412]} {cmd_o[413]} {cmd_o[414]} {cmd_o[415]} {cmd_o[416]} {cmd_o[417]} {cmd_o[418]} {cmd_o[419]} {cmd_o[420]} {cmd_o[421]} {cmd_o[422]} {cmd_o[423]} {cmd_o[424]} {cmd_o[425]} {cmd_o[426]} {cmd_o[427]} {cmd_o[428]} {cmd_o[429]} {cmd_o[430]} {cmd_o[431]} {cmd_o[432]} {cmd_o[433]} {cmd_o[434]} {cmd_o[435]} {cmd_o[436]} {cmd_o[437]} {cmd_o[438]} {cmd_o[439]} {cmd_o[440]} {cmd_o[441]} {cmd_o[442]} {cmd_o[443]} {cmd_o[444]} {cmd_o[445]} {cmd_o[446]} {cmd_o[447]} {cmd_o[448]} {cmd_o[449]} {cmd_o[450]} {cmd_o[451]} {cmd_o[452]} {cmd_o[453]} {cmd_o[454]} {cmd_o[455]} {cmd_o[456]} {cmd_o[457]} {cmd_o[458]} {cmd_o[459]} {cmd_o[460]} {cmd_o[461]} {cmd_o[462]} {cmd_o[463]} {cmd_o[464]} {cmd_o[465]} {cmd_o[466]} {cmd_o[467]} {cmd_o[468]} {cmd_o[469]} {cmd_o[470]} {cmd_o[471]} {cmd_o[472]} {cmd_o[473]} {cmd_o[474]} {cmd_o[475]} {cmd_o[476]} {cmd_o[477]} {cmd_o[478]} {cmd_o[479]} {cmd_o[480]} {cmd_o[481]} {cmd_o[482]} {cmd_o[483]} {cmd_o[484]} {cmd_o[485]} {cmd_o[486]} {cmd_o[487]} {cmd_o[488]} {cmd_o[489]} {cmd_o[490]} {cmd_o[491]} {cmd_o[492]} {cmd_o[493]} {cmd_o[494]} {cmd_o[495]} {cmd_o[496]} {cmd_o[497]} {cmd_o[498]} {cmd_o[499]} {cmd_o[500]} {cmd_o[501]} {cmd_o[502]} {cmd_o[503]} {cmd_o[504]} {cmd_o[505]} {cmd_o[506]} {cmd_o[507]} {cmd_o[508]} {cmd_o[509]} {cmd_o[510]} {cmd_o[511]} {cmd_o[512]} {cmd_o[513]} {cmd_o[514]} {cmd_o[515]} {cmd_o[516]} {cmd_o[517]} {cmd_o[518]} {cmd_o[519]} {cmd_o[520]} {cmd_o[521]} {cmd_o[522]} {cmd_o[523]} {cmd_o[524]} {cmd_o[525]} {cmd_o[526]} {cmd_o[527]} {cmd_o[528]} {cmd_o[529]} {cmd_o[530]} {cmd_o[531]} {cmd_o[532]} {cmd_o[533]} {cmd_o[534]} {cmd_o[535]} {cmd_o[536]} {cmd_o[537]} {cmd_o[538]} {cmd_o[539]} {cmd_o[540]} {cmd_o[541]} {cmd_o[542]} {cmd_o[543]} {cmd_o[544]} {cmd_o[545]} {cmd_o[546]} {cmd_o[547]} {cmd_o[548]} {cmd_o[549]} {cmd_o[550]} {cmd_o[551]} {cmd_o[552]} {cmd_o[553]} {cmd_o[554]} {cmd_o[555]} {cmd_o[556]} {cmd_o[557]} {cmd_o[558]} {cmd_o[559]} {cmd_o[560]} {cmd_o[561]} {cmd_o[562]} {cmd_o[563]} {cmd_o[564]} {cmd_o[565]} {cmd_o[566]} {cmd_o[567]} {cmd_o[568]} {cmd_o[569]} {cmd_o[570]} {cmd_o[571]} {cmd_o[572]} {cmd_o[573]} {cmd_o[574]} {cmd_o[575]} {cmd_o[576]} {cmd_o[577]} {cmd_o[578]} {cmd_o[579]} {cmd_o[580]} {cmd_o[581]} {cmd_o[582]} {cmd_o[583]} {cmd_o[584]} {cmd_o[585]} {cmd_o[586]} {cmd_o[587]} {cmd_o[588]} {cmd_o[589]} {cmd_o[590]} {cmd_o[591]} {cmd_o[592]} {cmd_o[593]} {cmd_o[594]} {cmd_o[595]} {cmd_o[596]} {cmd_o[597]} {cmd_o[598]} {cmd_o[599]} {cmd_o[600]} {cmd_o[601]} {cmd_o[602]} {cmd_o[603]} {cmd_o[604]} {cmd_o[605]} {cmd_o[606]} {cmd_o[607]} {cmd_o[608]} {cmd_o[609]} {cmd_o[610]} {cmd_o[611]} {cmd_o[612]} {cmd_o[613]} {cmd_o[614]} {cmd_o[615]} {cmd_o[616]} {cmd_o[617]} {cmd_o[618]} {cmd_o[619]} {cmd_o[620]} {cmd_o[621]} {cmd_o[622]} {cmd_o[623]} {cmd_o[624]} {cmd_o[625]} {cmd_o[626]} {cmd_o[627]} {cmd_o[628]} {cmd_o[629]} {cmd_o[630]} {cmd_o[631]} {cmd_o[632]} {cmd_o[633]} {cmd_o[634]} {cmd_o[635]} {cmd_o[636]} {cmd_o[637]} {cmd_o[638]} {cmd_o[639]} {cmd_o[640]} {cmd_o[641]} {cmd_o[642]} {cmd_o[643]} {cmd_o[644]} {cmd_o[645]} {cmd_o[646]} {cmd_o[647]} {cmd_o[648]} {cmd_o[649]} {cmd_o[650]} {cmd_o[651]} {cmd_o[652]} {cmd_o[653]} {cmd_o[654]} {cmd_o[655]} {cmd_o[656]} {cmd_o[657]} {cmd_o[658]} {cmd_o[659]} {cmd_o[660]} {cmd_o[661]} {cmd_o[662]} {cmd_o[663]} {cmd_o[664]} {cmd_o[665]} {cmd_o[666]} {cmd_o[667]} {cmd_o[668]} {cmd_o[669]} {cmd_o[670]} {cmd_o[671]} {cmd_o[672]} {cmd_o[673]} {cmd_o[674]} {cmd_o[675]} {cmd_o[676]} {cmd_o[677]} {cmd_o[678]} {cmd_o[679]} {cmd_o[680]} {cmd_o[681]} {cmd_o[682]} {cmd_o[683]} {cmd_o[684]} {cmd_o[685]} {cmd_o[686]} {cmd_o[687]} {cmd_o[688]} {cmd_o[689]} {cmd_o[690]} {cmd_o[691]} {cmd_o[692]} {cmd_o[693]} {cmd_o[694]} {cmd_o[695]} {cmd_o[696]} {cmd_o[697]} {cmd_o[698]} {cmd_o[699]} {cmd_o[700]} {cmd_o[701]} {cmd_o[702]} {cmd_o[703]} {cmd_o[704]} {cmd_o[705]} {cmd_o[706]} {cmd_o[707]} {cmd_o[708]} {cmd_o[709]} {cmd_o[710]} {cmd_o[711]} {cmd_o[712]} {cmd_o[713]} {cmd_o[714]} {cmd_o[715]} {cmd_o[716]} {cmd_o[717]} {cmd_o[718]} {cmd_o[719]} {cmd_o[720]} {cmd_o[721]} {cmd_o[722]} {cmd_o[723]} {cmd_o[724]} {cmd_o[725]} {cmd_o[726]} {cmd_o[727]} {cmd_o[728]} {cmd_o[729]} {cmd_o[730]} {cmd_o[731]} {cmd_o[732]} {cmd_o[733]} {cmd_o[734]} {cmd_o[735]} {cmd_o[736]} {cmd_o[737]} {cmd_o[738]} {cmd_o[739]} {cmd_o[740]} {cmd_o[741]} {cmd_o[742]} {cmd_o[743]} {cmd_o[744]} {cmd_o[745]} {cmd_o[746]} {cmd_o[747]} {cmd_o[748]} {cmd_o[749]} {cmd_o[750]} {cmd_o[751]} {cmd_o[752]} {cmd_o[753]} {cmd_o[754]} {cmd_o[755]} {cmd_o[756]} {cmd_o[757]} {cmd_o[758]} {cmd_o[759]} {cmd_o[760]} {cmd_o[761]} {cmd_o[762]} {cmd_o[763]} {cmd_o[764]} {cmd_o[765]} {cmd_o[766]} {cmd_o[767]} {cmd_o[768]} {cmd_o[769]} {cmd_o[770]} {cmd_o[771]} {cmd_o[772]} {cmd_o[773]} {cmd_o[774]} {cmd_o[775]} {cmd_o[776]} {cmd_o[777]} {cmd_o[778]} {cmd_o[779]} {cmd_o[780]} {cmd_o[781]} {cmd_o[782]} {cmd_o[783]} {cmd_o[784]} {cmd_o[785]} {cmd_o[786]} {cmd_o[787]} {cmd_o[788]} {cmd_o[789]} {cmd_o[790]} {cmd_o[791]} {cmd_o[792]} {cmd_o[793]} {cmd_o[794]} {cmd_o[795]} {cmd_o[796]} {cmd_o[797]} {cmd_o[798]} {cmd_o[799]} {cmd_o[800]} {cmd_o[801]} {cmd_o[802]} {cmd_o[803]} {cmd_o[804]} {cmd_o[805]} {cmd_o[806]} {cmd_o[807]} {cmd_o[808]} {cmd_o[809]} {cmd_o[810]} {cmd_o[811]} {cmd_o[812]} {cmd_o[813]} {cmd_o[814]} {cmd_o[815]} {cmd_o[816]} {cmd_o[817]} {cmd_o[818]} {cmd_o[819]} {cmd_o[820]} {cmd_o[821]} {cmd_o[822]} {cmd_o[823]} {cmd_o[824]} {cmd_o[825]} {cmd_o[826]} {cmd_o[827]} {cmd_o[828]} {cmd_o[829]} {cmd_o[830]} {cmd_o[831]} {cmd_o[832]} {cmd_o[833]} {cmd_o[834]} {cmd_o[835]} {cmd_o[836]} {cmd_o[837]} {cmd_o[838]} {cmd_o[839]} {cmd_o[840]} {cmd_o[841]} {cmd_o[842]} {cmd_o[843]} {cmd_o[844]} {cmd_o[845]} {cmd_o[846]} {cmd_o[847]} {cmd_o[848]} {cmd_o[849]} {cmd_o[850]} {cmd_o[851]} {cmd_o[852]} {cmd_o[853]} {cmd_o[854]} {cmd_o[855]} {cmd_o[856]} {cmd_o[857]} {cmd_o[858]} {cmd_o[859]} {cmd_o[860]} {cmd_o[861]} {cmd_o[862]} {cmd_o[863]} {cmd_o[864]} {cmd_o[865]} {cmd_o[866]} {cmd_o[867]} {cmd_o[868]} {cmd_o[869]} {cmd_o[870]} {cmd_o[871]} {cmd_o[872]} {cmd_o[873]} {cmd_o[970]} {cmd_o[971]} {cmd_o[972]} {cmd_o[973]} {cmd_o[974]} {cmd_o[975]} {cmd_o[976]} {cmd_o[977]} {cmd_o[978]} {cmd_o[979]} {cmd_o[980]} {cmd_o[981]} {cmd_o[982]} {cmd_o[983]} {cmd_o[984]}}
   300.8 {{cmd_o[4]} {cmd_o[10]} {cmd_o[16]} {cmd_o[22]} {cmd_o[28]} {cmd_o[34]} {cmd_o[40]} {cmd_o[46]} {cmd_o[52]} {cmd_o[58]} {cmd_o[64]} {cmd_o[70]} {cmd_o[76]} {cmd_o[82]} {cmd_o[88]} {cmd_o[94]} {cmd_o[100]} {cmd_o[106]} {cmd_o[112]} {cmd_o[118]}}
-  301.6 {{cmd_o[164]} {cmd_o[168]}}
+  301.6 {{cmd_o[164]}}
   301.7 {{cmd_o[11]} {cmd_o[989]}}
-  301.8 {{cmd_o[985]}}
-  302.0 {{cmd_o[994]}}
+  302.0 {{cmd_o[986]} {cmd_o[994]}}
   302.1 {{cmd_o[913]}}
-  302.2 {{cmd_o[62]} {cmd_o[874]} {cmd_o[899]} {cmd_o[931]} {cmd_o[935]} {cmd_o[963]} {cmd_o[967]} {cmd_o[986]} {cmd_o[993]}}
+  302.2 {{cmd_o[62]} {cmd_o[874]} {cmd_o[899]} {cmd_o[931]} {cmd_o[935]} {cmd_o[963]} {cmd_o[967]} {cmd_o[985]} {cmd_o[993]}}
   302.7 {{cmd_o[883]} {cmd_o[915]}}
   302.9 {{cmd_o[36]}}
   303.0 {{cmd_o[47]}}
@@ -277,34 +269,31 @@ dict set ila_port_budgets ila_cmd_if output {
   306.9 {{cmd_o[60]}}
   307.1 {{cmd_o[61]}}
   307.3 {{cmd_o[144]}}
+  310.7 {{cpl_tdata_o[0]} {cpl_tdata_o[1]} {cpl_tdata_o[2]} {cpl_tdata_o[3]} {cpl_tdata_o[8]} {cpl_tdata_o[9]} {cpl_tdata_o[10]} {cpl_tdata_o[11]} {cpl_tdata_o[12]} {cpl_tdata_o[13]} {cpl_tdata_o[14]} {cpl_tdata_o[15]} {cpl_tdata_o[16]} {cpl_tdata_o[17]} {cpl_tdata_o[18]} {cpl_tdata_o[19]} {cpl_tdata_o[20]} {cpl_tdata_o[21]} {cpl_tdata_o[22]} {cpl_tdata_o[23]} {cpl_tdata_o[24]} {cpl_tdata_o[25]} {cpl_tdata_o[26]} {cpl_tdata_o[27]} {cpl_tdata_o[28]} {cpl_tdata_o[29]} {cpl_tdata_o[30]} {cpl_tdata_o[31]} {cpl_tdata_o[32]} {cpl_tdata_o[33]} {cpl_tdata_o[34]} {cpl_tdata_o[35]} {cpl_tdata_o[36]} {cpl_tdata_o[37]} {cpl_tdata_o[38]} {cpl_tdata_o[39]} {cpl_tdata_o[40]} {cpl_tdata_o[41]} {cpl_tdata_o[42]} {cpl_tdata_o[43]} {cpl_tdata_o[44]} {cpl_tdata_o[45]} {cpl_tdata_o[46]} {cpl_tdata_o[47]} {cpl_tdata_o[64]} {cpl_tdata_o[65]} {cpl_tdata_o[66]} {cpl_tdata_o[67]} {cpl_tdata_o[68]} {cpl_tdata_o[69]} {cpl_tdata_o[70]} {cpl_tdata_o[71]} {cpl_tdata_o[72]} {cpl_tdata_o[73]} {cpl_tdata_o[74]} {cpl_tdata_o[75]} {cpl_tdata_o[76]} {cpl_tdata_o[77]} {cpl_tdata_o[78]} {cpl_tdata_o[79]} {cpl_tdata_o[80]} {cpl_tdata_o[81]} {cpl_tdata_o[82]} {cpl_tdata_o[83]} {cpl_tdata_o[84]} {cpl_tdata_o[85]} {cpl_tdata_o[86]} {cpl_tdata_o[87]} {cpl_tdata_o[88]} {cpl_tdata_o[89]} {cpl_tdata_o[90]} {cpl_tdata_o[91]} {cpl_tdata_o[92]} {cpl_tdata_o[93]} {cpl_tdata_o[94]} {cpl_tdata_o[95]} {cpl_tdata_o[96]} {cpl_tdata_o[97]} {cpl_tdata_o[98]} {cpl_tdata_o[99]} {cpl_tdata_o[100]} {cpl_tdata_o[101]} {cpl_tdata_o[102]} {cpl_tdata_o[103]} {cpl_tdata_o[104]} {cpl_tdata_o[105]} {cpl_tdata_o[106]} {cpl_tdata_o[107]} {cpl_tdata_o[108]} {cpl_tdata_o[109]} {cpl_tdata_o[110]} {cpl_tdata_o[111]} {cpl_tdata_o[112]} {cpl_tdata_o[113]} {cpl_tdata_o[114]} {cpl_tdata_o[115]} {cpl_tdata_o[116]} {cpl_tdata_o[117]} {cpl_tdata_o[118]} {cpl_tdata_o[119]} {cpl_tdata_o[120]} {cpl_tdata_o[121]} {cpl_tdata_o[122]} {cpl_tdata_o[123]} {cpl_tdata_o[124]} {cpl_tdata_o[125]} {cpl_tdata_o[126]} {cpl_tdata_o[127]}}
+  311.6 {{cpl_tdata_o[4]} {cpl_tdata_o[5]} {cpl_tdata_o[6]} {cpl_tdata_o[7]} {cpl_tdata_o[48]} {cpl_tdata_o[49]} {cpl_tdata_o[50]} {cpl_tdata_o[51]} {cpl_tdata_o[52]} {cpl_tdata_o[53]} {cpl_tdata_o[54]} {cpl_tdata_o[55]} {cpl_tdata_o[56]} {cpl_tdata_o[57]} {cpl_tdata_o[58]} {cpl_tdata_o[59]} {cpl_tdata_o[60]} {cpl_tdata_o[61]} {cpl_tdata_o[62]} {cpl_tdata_o[63]}}
   319.5 {cmd_valid_o}
-  372.3 {cpl_tvalid_o}
-  393.4 {cpl_ready_o}
-  438.4 {{cpl_tdata_o[11]} {cpl_tdata_o[12]} {cpl_tdata_o[13]} {cpl_tdata_o[37]} {cpl_tdata_o[39]} {cpl_tdata_o[102]} {cpl_tdata_o[103]} {cpl_tdata_o[104]}}
-  476.9 {{cpl_tdata_o[14]} {cpl_tdata_o[15]} {cpl_tdata_o[16]} {cpl_tdata_o[17]} {cpl_tdata_o[41]} {cpl_tdata_o[43]} {cpl_tdata_o[45]} {cpl_tdata_o[105]} {cpl_tdata_o[106]} {cpl_tdata_o[107]} {cpl_tdata_o[108]}}
-  485.3 {{cpl_tdata_o[1]} {cpl_tdata_o[2]} {cpl_tdata_o[3]} {cpl_tdata_o[8]} {cpl_tdata_o[9]}}
-  486.0 {{cpl_tdata_o[0]} {cpl_tdata_o[10]} {cpl_tdata_o[18]} {cpl_tdata_o[19]} {cpl_tdata_o[20]} {cpl_tdata_o[21]} {cpl_tdata_o[22]} {cpl_tdata_o[23]} {cpl_tdata_o[24]} {cpl_tdata_o[25]} {cpl_tdata_o[26]} {cpl_tdata_o[27]} {cpl_tdata_o[28]} {cpl_tdata_o[29]} {cpl_tdata_o[30]} {cpl_tdata_o[31]} {cpl_tdata_o[32]} {cpl_tdata_o[33]} {cpl_tdata_o[34]} {cpl_tdata_o[35]} {cpl_tdata_o[36]} {cpl_tdata_o[38]} {cpl_tdata_o[40]} {cpl_tdata_o[42]} {cpl_tdata_o[44]} {cpl_tdata_o[46]} {cpl_tdata_o[47]} {cpl_tdata_o[64]} {cpl_tdata_o[65]} {cpl_tdata_o[66]} {cpl_tdata_o[67]} {cpl_tdata_o[68]} {cpl_tdata_o[69]} {cpl_tdata_o[70]} {cpl_tdata_o[71]} {cpl_tdata_o[72]} {cpl_tdata_o[73]} {cpl_tdata_o[74]} {cpl_tdata_o[75]} {cpl_tdata_o[76]} {cpl_tdata_o[77]} {cpl_tdata_o[78]} {cpl_tdata_o[79]} {cpl_tdata_o[80]} {cpl_tdata_o[81]} {cpl_tdata_o[82]} {cpl_tdata_o[83]} {cpl_tdata_o[84]} {cpl_tdata_o[85]} {cpl_tdata_o[86]} {cpl_tdata_o[87]} {cpl_tdata_o[88]} {cpl_tdata_o[89]} {cpl_tdata_o[90]} {cpl_tdata_o[91]} {cpl_tdata_o[92]} {cpl_tdata_o[93]} {cpl_tdata_o[94]} {cpl_tdata_o[95]} {cpl_tdata_o[96]} {cpl_tdata_o[97]} {cpl_tdata_o[98]} {cpl_tdata_o[99]} {cpl_tdata_o[100]} {cpl_tdata_o[101]} {cpl_tdata_o[109]} {cpl_tdata_o[110]} {cpl_tdata_o[111]} {cpl_tdata_o[112]} {cpl_tdata_o[113]} {cpl_tdata_o[114]} {cpl_tdata_o[115]} {cpl_tdata_o[116]} {cpl_tdata_o[117]} {cpl_tdata_o[118]} {cpl_tdata_o[119]} {cpl_tdata_o[120]} {cpl_tdata_o[121]} {cpl_tdata_o[122]} {cpl_tdata_o[123]} {cpl_tdata_o[124]} {cpl_tdata_o[125]} {cpl_tdata_o[126]} {cpl_tdata_o[127]}}
-  487.9 {{cpl_tdata_o[4]} {cpl_tdata_o[5]} {cpl_tdata_o[6]} {cpl_tdata_o[7]}}
-  488.5 {{cpl_tdata_o[48]} {cpl_tdata_o[49]} {cpl_tdata_o[50]} {cpl_tdata_o[51]} {cpl_tdata_o[52]} {cpl_tdata_o[53]} {cpl_tdata_o[54]} {cpl_tdata_o[55]} {cpl_tdata_o[56]} {cpl_tdata_o[57]} {cpl_tdata_o[58]} {cpl_tdata_o[59]} {cpl_tdata_o[60]} {cpl_tdata_o[61]} {cpl_tdata_o[62]} {cpl_tdata_o[63]}}
-  530.5 {{stat_cpl_status_o[0]} {stat_cpl_status_o[3]}}
-  530.6 {{stat_cpl_status_o[1]} {stat_cpl_status_o[2]}}
-  531.4 {{stat_cpl_moves_o[8]}}
-  534.4 {{stat_cpl_moves_o[2]} {stat_cpl_moves_o[11]} {stat_cpl_moves_o[12]} {stat_cpl_moves_o[13]} {stat_cpl_moves_o[14]}}
-  534.9 {{stat_cpl_moves_o[7]}}
-  536.0 {{stat_cpl_moves_o[3]}}
-  537.7 {{stat_cpl_moves_o[1]}}
-  537.8 {{stat_cpl_moves_o[5]}}
-  538.0 {{stat_cpl_moves_o[6]}}
-  538.5 {{stat_cpl_moves_o[15]}}
-  539.0 {{stat_cpl_moves_o[0]} {stat_cpl_moves_o[10]}}
-  539.5 {{stat_cpl_moves_o[4]}}
-  539.7 {{stat_cpl_moves_o[9]}}
-  723.4 {cmd_tready_o}
-  908.6 {stat_cpl_valid_o}
-  1053.0 {{busy_o[2]}}
-  1072.8 {{busy_o[3]}}
-  1081.4 {{busy_o[0]}}
-  1093.5 {{busy_o[1]}}
+  342.0 {{stat_cpl_status_o[0]} {stat_cpl_status_o[3]}}
+  342.1 {{stat_cpl_status_o[1]}}
+  342.2 {{stat_cpl_status_o[2]}}
+  342.3 {{stat_cpl_moves_o[8]}}
+  345.6 {{stat_cpl_moves_o[2]} {stat_cpl_moves_o[11]} {stat_cpl_moves_o[12]} {stat_cpl_moves_o[13]} {stat_cpl_moves_o[14]}}
+  346.1 {{stat_cpl_moves_o[7]}}
+  347.3 {{stat_cpl_moves_o[3]}}
+  349.2 {{stat_cpl_moves_o[1]}}
+  349.5 {{stat_cpl_moves_o[5]} {stat_cpl_moves_o[6]}}
+  350.1 {{stat_cpl_moves_o[15]}}
+  350.6 {{stat_cpl_moves_o[10]}}
+  350.8 {{stat_cpl_moves_o[0]}}
+  351.3 {{stat_cpl_moves_o[4]}}
+  351.5 {{stat_cpl_moves_o[9]}}
+  388.8 {cpl_tvalid_o}
+  471.5 {cpl_ready_o}
+  753.5 {cmd_tready_o}
+  913.4 {stat_cpl_valid_o}
+  1064.8 {{busy_o[2]}}
+  1078.5 {{busy_o[0]}}
+  1087.0 {{busy_o[1]}}
+  1096.8 {{busy_o[3]}}
 }
 dict set ila_port_budgets ila_commit_convert input {
   300.5 {{commit_i[0]} {commit_i[1]} {commit_i[2]} {commit_i[3]} {commit_i[4]} {commit_i[5]} {commit_i[6]} {commit_i[7]} {commit_i[8]} {commit_i[9]} {commit_i[13]} {commit_i[14]} {commit_i[15]} {commit_i[16]} {commit_i[17]} {commit_i[18]} {commit_i[19]} {commit_i[20]} {commit_i[21]} {commit_i[22]} {commit_i[26]} {commit_i[27]} {commit_i[28]} {commit_i[29]} {commit_i[30]} {commit_i[31]} {commit_i[32]} {commit_i[33]} {commit_i[34]} {commit_i[35]} {commit_i[36]} {commit_i[40]} {commit_i[41]} {commit_i[42]} {commit_i[43]} {commit_i[44]} {commit_i[45]} {commit_i[46]} {commit_i[47]} {commit_i[48]} {commit_i[49]} {commit_i[53]}}
@@ -369,7 +358,7 @@ dict set ila_port_budgets ila_key_builder input {
   325.2 {{profiles_i[589]} {profiles_i[592]}}
   325.3 {{profiles_i[246]} {profiles_i[585]} {profiles_i[604]} {profiles_i[619]}}
   325.5 {{profiles_i[286]}}
-  325.6 {{profiles_i[405]} {profiles_i[407]} {profiles_i[434]} {profiles_i[449]}}
+  325.6 {{profiles_i[165]} {profiles_i[405]} {profiles_i[407]} {profiles_i[434]} {profiles_i[449]}}
   325.7 {{profiles_i[268]} {profiles_i[274]}}
   325.8 {{profiles_i[536]} {profiles_i[587]}}
   325.9 {{profiles_i[18]} {profiles_i[22]} {profiles_i[65]} {profiles_i[67]}}
@@ -388,7 +377,7 @@ dict set ila_port_budgets ila_key_builder input {
   328.3 {{profiles_i[345]} {profiles_i[347]} {profiles_i[351]} {profiles_i[424]} {profiles_i[425]} {profiles_i[428]} {profiles_i[617]} {profiles_i[620]} {profiles_i[629]}}
   328.4 {{profiles_i[12]} {profiles_i[143]} {profiles_i[145]}}
   328.5 {{profiles_i[276]} {profiles_i[370]} {profiles_i[431]}}
-  328.6 {{profiles_i[271]} {profiles_i[315]}}
+  328.6 {{profiles_i[271]} {profiles_i[315]} {profiles_i[673]}}
   328.7 {{profiles_i[171]} {profiles_i[193]} {profiles_i[265]} {profiles_i[281]}}
   328.8 {{profiles_i[109]}}
   328.9 {{profiles_i[7]} {profiles_i[85]} {profiles_i[88]} {profiles_i[538]}}
@@ -407,13 +396,13 @@ dict set ila_port_budgets ila_key_builder input {
   330.5 {{profiles_i[197]} {profiles_i[575]} {profiles_i[577]}}
   330.7 {{profiles_i[34]}}
   330.8 {{profiles_i[235]} {profiles_i[237]}}
-  330.9 {{profiles_i[333]}}
   331.1 {{profiles_i[639]}}
   331.3 {{profiles_i[526]} {profiles_i[597]} {profiles_i[603]} {profiles_i[628]}}
   331.4 {{profiles_i[400]} {profiles_i[404]} {profiles_i[406]} {profiles_i[412]}}
-  331.7 {{profiles_i[60]} {profiles_i[64]} {profiles_i[66]} {profiles_i[72]} {profiles_i[165]}}
+  331.5 {{profiles_i[336]}}
+  331.7 {{profiles_i[60]} {profiles_i[64]} {profiles_i[66]} {profiles_i[72]}}
   331.8 {{profiles_i[186]} {profiles_i[288]} {profiles_i[334]} {profiles_i[590]} {profiles_i[609]}}
-  331.9 {{profiles_i[636]} {profiles_i[645]} {profiles_i[673]}}
+  331.9 {{profiles_i[636]} {profiles_i[645]}}
   332.0 {{profiles_i[257]} {profiles_i[263]} {profiles_i[633]}}
   332.1 {{profiles_i[438]} {profiles_i[439]} {profiles_i[444]}}
   332.2 {{profiles_i[588]} {profiles_i[602]}}
@@ -423,16 +412,16 @@ dict set ila_port_budgets ila_key_builder input {
   332.9 {{profiles_i[26]} {profiles_i[76]} {profiles_i[248]} {profiles_i[262]}}
   333.0 {{profiles_i[245]}}
   333.1 {{profiles_i[293]} {profiles_i[314]}}
-  333.2 {{profiles_i[82]} {profiles_i[365]} {profiles_i[375]} {profiles_i[376]} {profiles_i[388]} {profiles_i[392]} {profiles_i[394]} {profiles_i[430]} {profiles_i[436]} {profiles_i[442]} {profiles_i[448]} {profiles_i[452]} {profiles_i[453]} {profiles_i[454]} {profiles_i[563]}}
-  333.3 {{profiles_i[75]} {profiles_i[79]} {profiles_i[204]} {profiles_i[358]} {profiles_i[362]} {profiles_i[631]} {profiles_i[634]} {profiles_i[640]} {profiles_i[642]} {profiles_i[643]} {profiles_i[649]} {profiles_i[651]} {profiles_i[652]} {profiles_i[654]}}
-  333.5 {{profiles_i[175]} {profiles_i[181]} {profiles_i[196]} {profiles_i[247]} {profiles_i[336]} {profiles_i[573]}}
+  333.2 {{profiles_i[82]} {profiles_i[338]} {profiles_i[365]} {profiles_i[375]} {profiles_i[376]} {profiles_i[388]} {profiles_i[392]} {profiles_i[394]} {profiles_i[430]} {profiles_i[436]} {profiles_i[442]} {profiles_i[448]} {profiles_i[452]} {profiles_i[453]} {profiles_i[454]} {profiles_i[563]}}
+  333.3 {{profiles_i[75]} {profiles_i[79]} {profiles_i[204]} {profiles_i[333]} {profiles_i[358]} {profiles_i[362]} {profiles_i[631]} {profiles_i[634]} {profiles_i[640]} {profiles_i[642]} {profiles_i[643]} {profiles_i[649]} {profiles_i[651]} {profiles_i[652]} {profiles_i[654]}}
+  333.5 {{profiles_i[175]} {profiles_i[181]} {profiles_i[196]} {profiles_i[247]} {profiles_i[573]}}
   333.6 {{profiles_i[35]} {profiles_i[36]} {profiles_i[37]} {profiles_i[43]} {profiles_i[48]} {profiles_i[52]} {profiles_i[54]} {profiles_i[90]} {profiles_i[94]} {profiles_i[96]} {profiles_i[108]} {profiles_i[112]} {profiles_i[114]} {profiles_i[210]} {profiles_i[506]}}
   333.7 {{profiles_i[354]} {profiles_i[371]} {profiles_i[377]} {profiles_i[382]} {profiles_i[383]} {profiles_i[463]} {profiles_i[466]} {profiles_i[475]}}
   333.8 {{profiles_i[77]} {profiles_i[233]} {profiles_i[461]} {profiles_i[464]} {profiles_i[470]} {profiles_i[472]} {profiles_i[473]} {profiles_i[479]} {profiles_i[481]} {profiles_i[482]} {profiles_i[484]} {profiles_i[519]} {profiles_i[550]} {profiles_i[583]}}
   333.9 {{profiles_i[223]} {profiles_i[291]} {profiles_i[294]} {profiles_i[296]} {profiles_i[300]} {profiles_i[302]} {profiles_i[303]} {profiles_i[305]} {profiles_i[309]} {profiles_i[311]} {profiles_i[312]} {profiles_i[555]}}
   334.0 {{profiles_i[340]} {profiles_i[344]} {profiles_i[346]} {profiles_i[350]} {profiles_i[353]} {profiles_i[401]}}
   334.1 {{profiles_i[413]} {profiles_i[465]}}
-  334.2 {{profiles_i[121]} {profiles_i[124]} {profiles_i[126]} {profiles_i[130]} {profiles_i[132]} {profiles_i[133]} {profiles_i[135]} {profiles_i[139]} {profiles_i[141]} {profiles_i[142]} {profiles_i[144]} {profiles_i[548]} {profiles_i[566]}}
+  334.2 {{profiles_i[121]} {profiles_i[124]} {profiles_i[126]} {profiles_i[130]} {profiles_i[132]} {profiles_i[133]} {profiles_i[135]} {profiles_i[139]} {profiles_i[141]} {profiles_i[142]} {profiles_i[144]} {profiles_i[548]} {profiles_i[566]} {profiles_i[675]}}
   334.3 {{profiles_i[14]} {profiles_i[105]}}
   334.4 {{profiles_i[441]} {profiles_i[572]} {profiles_i[677]}}
   334.5 {{profiles_i[125]} {profiles_i[179]}}
@@ -443,7 +432,7 @@ dict set ila_port_budgets ila_key_builder input {
   335.0 {{profiles_i[8]}}
   335.1 {{profiles_i[15]} {profiles_i[73]} {profiles_i[115]}}
   335.2 {{profiles_i[243]} {profiles_i[285]}}
-  335.3 {{profiles_i[227]} {profiles_i[549]} {profiles_i[554]}}
+  335.3 {{profiles_i[227]} {profiles_i[549]} {profiles_i[554]} {profiles_i[678]}}
   335.5 {{profiles_i[44]}}
   335.7 {{profiles_i[551]}}
   335.8 {{profiles_i[408]} {profiles_i[411]}}
@@ -462,42 +451,41 @@ dict set ila_port_budgets ila_key_builder input {
   337.5 {{profiles_i[337]}}
   337.6 {{profiles_i[367]}}
   337.7 {{profiles_i[352]} {profiles_i[355]} {profiles_i[410]} {profiles_i[679]}}
-  337.8 {{profiles_i[100]}}
-  337.9 {{profiles_i[117]} {profiles_i[172]} {profiles_i[190]} {profiles_i[256]} {profiles_i[338]} {profiles_i[409]}}
+  337.8 {{profiles_i[100]} {profiles_i[505]}}
+  337.9 {{profiles_i[117]} {profiles_i[172]} {profiles_i[190]} {profiles_i[256]} {profiles_i[409]}}
   338.0 {{profiles_i[187]} {profiles_i[199]} {profiles_i[356]} {profiles_i[458]} {profiles_i[467]}}
   338.1 {{profiles_i[70]} {profiles_i[381]} {profiles_i[474]}}
   338.2 {{profiles_i[2]} {profiles_i[57]} {profiles_i[69]} {profiles_i[86]} {profiles_i[182]} {profiles_i[379]} {profiles_i[384]} {profiles_i[433]}}
-  338.4 {{profiles_i[16]} {profiles_i[118]} {profiles_i[397]}}
+  338.4 {{profiles_i[16]} {profiles_i[118]} {profiles_i[168]} {profiles_i[397]}}
   338.5 {{profiles_i[93]} {profiles_i[127]}}
   338.6 {{profiles_i[41]} {profiles_i[99]} {profiles_i[134]} {profiles_i[214]} {profiles_i[456]} {profiles_i[476]}}
   338.7 {{profiles_i[366]} {profiles_i[422]} {profiles_i[427]}}
-  338.8 {{profiles_i[39]} {profiles_i[415]}}
+  338.8 {{profiles_i[39]} {profiles_i[335]} {profiles_i[415]} {profiles_i[503]}}
   339.0 {{profiles_i[74]} {profiles_i[116]} {profiles_i[250]} {profiles_i[432]}}
   339.1 {{profiles_i[644]}}
   339.2 {{profiles_i[87]} {profiles_i[349]} {profiles_i[378]} {profiles_i[380]} {profiles_i[396]} {profiles_i[417]}}
   339.3 {{profiles_i[80]} {profiles_i[92]} {profiles_i[306]} {profiles_i[385]} {profiles_i[674]}}
   339.4 {{profiles_i[167]} {profiles_i[216]} {profiles_i[637]} {profiles_i[646]}}
   339.5 {{profiles_i[38]} {profiles_i[56]} {profiles_i[418]} {profiles_i[509]}}
-  339.6 {{profiles_i[304]} {profiles_i[543]} {profiles_i[556]} {profiles_i[561]} {profiles_i[568]} {profiles_i[678]}}
+  339.6 {{profiles_i[304]} {profiles_i[543]} {profiles_i[556]} {profiles_i[561]} {profiles_i[568]}}
   339.7 {{profiles_i[9]} {profiles_i[40]}}
   339.8 {{profiles_i[45]} {profiles_i[83]} rst_ni}
   340.0 {{profiles_i[78]} {profiles_i[164]} {profiles_i[297]} {profiles_i[423]}}
   340.1 {{profiles_i[228]}}
   340.2 {{profiles_i[203]} {profiles_i[221]}}
-  340.4 {{profiles_i[163]} {profiles_i[542]} {profiles_i[557]} {profiles_i[560]} {profiles_i[569]}}
+  340.4 {{profiles_i[542]} {profiles_i[557]} {profiles_i[560]} {profiles_i[569]}}
   340.5 {{profiles_i[129]}}
-  340.8 {{profiles_i[675]}}
   341.0 {{profiles_i[202]} {profiles_i[217]} {profiles_i[220]} {profiles_i[229]}}
+  341.3 {{profiles_i[508]}}
   341.6 {{profiles_i[507]}}
-  341.7 {{profiles_i[508]}}
   342.0 {{profiles_i[403]}}
   342.3 {{profiles_i[63]}}
   342.4 {{profiles_i[446]}}
   342.5 {{profiles_i[451]}}
-  342.6 {{profiles_i[361]} {profiles_i[503]}}
+  342.6 {{profiles_i[361]}}
   342.8 {{profiles_i[402]}}
   342.9 {{profiles_i[106]}}
-  343.0 {{profiles_i[111]} {profiles_i[368]} {profiles_i[635]}}
+  343.0 {{profiles_i[111]} {profiles_i[163]} {profiles_i[368]} {profiles_i[635]}}
   343.1 {{profiles_i[62]} {profiles_i[343]} {profiles_i[348]} {profiles_i[421]}}
   343.3 {{profiles_i[136]} {profiles_i[386]} {profiles_i[450]}}
   343.4 {{profiles_i[360]} {profiles_i[447]} {profiles_i[459]}}
@@ -511,9 +499,6 @@ dict set ila_port_budgets ila_key_builder input {
   344.8 {{profiles_i[372]} {profiles_i[399]}}
   345.2 {{profiles_i[339]}}
   345.3 {{profiles_i[59]}}
-  345.5 {{profiles_i[505]}}
-  345.6 {{profiles_i[168]}}
-  347.3 {{profiles_i[335]}}
 }
 dict set ila_port_budgets ila_key_builder output {
   300.5 {{search_tag_o[0]} {search_tag_o[1]} {search_tag_o[2]} {search_tag_o[3]} {search_tag_o[4]} {search_tag_o[5]} {search_tag_o[6]} {search_tag_o[7]} {search_tag_o[8]} {search_tag_o[9]} {search_tag_o[10]} {search_tag_o[11]} {search_tag_o[12]} {search_tag_o[13]} {search_tag_o[14]} {search_tag_o[15]} {search_tag_o[16]} {search_tag_o[17]} {search_tag_o[18]} {search_tag_o[19]} {search_tag_o[20]} {search_tag_o[21]} {search_tag_o[22]} {search_tag_o[23]} {search_tag_o[24]} {search_tag_o[25]} {search_tag_o[26]} {search_tag_o[27]} {search_tag_o[28]} {search_tag_o[29]} {search_tag_o[30]} {search_tag_o[31]}}
@@ -545,21 +530,35 @@ dict set ila_port_budgets ila_match_resolver output {
   325.6 {{result_tag_o[0]} {result_tag_o[1]} {result_tag_o[2]} {result_tag_o[3]} {result_tag_o[4]} {result_tag_o[5]} {result_tag_o[6]} {result_tag_o[7]} {result_tag_o[8]} {result_tag_o[9]} {result_tag_o[10]} {result_tag_o[11]} {result_tag_o[12]} {result_tag_o[13]} {result_tag_o[14]} {result_tag_o[15]} {result_tag_o[16]} {result_tag_o[17]} {result_tag_o[18]} {result_tag_o[19]} {result_tag_o[20]} {result_tag_o[21]} {result_tag_o[22]} {result_tag_o[23]} {result_tag_o[24]} {result_tag_o[25]} {result_tag_o[26]} {result_tag_o[27]} {result_tag_o[28]} {result_tag_o[29]} {result_tag_o[31]}}
 }
 dict set ila_port_budgets ila_reg_block input {
-  304.7 {{occupied_i[13]}}
-  323.7 {{occupied_i[1]}}
-  325.0 {{occupied_i[11]}}
-  326.9 {{occupied_i[2]}}
-  329.5 {{occupied_i[10]}}
-  329.8 {{occupied_i[6]}}
-  337.0 {{occupied_i[7]}}
+  320.8 {{occupied_i[3]}}
+  332.2 {{occupied_i[13]}}
+  333.0 {{occupied_i[4]}}
+  336.0 {{occupied_i[9]}}
+  337.7 {{occupied_i[0]}}
+  338.3 {{occupied_i[7]}}
+  339.4 {{occupied_i[5]}}
   339.8 {rst_ni}
-  341.9 {{occupied_i[0]}}
-  343.3 {{occupied_i[12]}}
-  346.7 {{occupied_i[4]}}
-  349.2 {{occupied_i[5]}}
-  358.6 {{occupied_i[3]}}
-  368.1 {{occupied_i[9]}}
-  373.5 {{occupied_i[8]}}
+  339.9 {{occupied_i[10]}}
+  341.5 {{occupied_i[11]}}
+  342.0 {{cpl_status_i[0]} {cpl_status_i[3]}}
+  342.1 {{cpl_status_i[1]}}
+  342.2 {{cpl_status_i[2]}}
+  342.3 {{cpl_moves_i[8]}}
+  343.2 {{occupied_i[2]}}
+  345.6 {{cpl_moves_i[2]} {cpl_moves_i[11]} {cpl_moves_i[12]} {cpl_moves_i[13]} {cpl_moves_i[14]}}
+  346.1 {{cpl_moves_i[7]}}
+  347.3 {{cpl_moves_i[3]}}
+  349.2 {{cpl_moves_i[1]}}
+  349.5 {{cpl_moves_i[5]} {cpl_moves_i[6]}}
+  350.1 {{cpl_moves_i[15]}}
+  350.6 {{cpl_moves_i[10]}}
+  350.8 {{cpl_moves_i[0]}}
+  351.3 {{cpl_moves_i[4]}}
+  351.5 {{cpl_moves_i[9]}}
+  355.1 {{occupied_i[6]}}
+  356.7 {{occupied_i[12]}}
+  357.8 {{occupied_i[1]}}
+  360.2 {{occupied_i[8]}}
   388.2 {commit_inflight_i}
   417.1 {{bank_has_rule_i[0]}}
   418.5 {{bank_has_rule_i[7]}}
@@ -569,27 +568,14 @@ dict set ila_port_budgets ila_reg_block input {
   423.8 {{bank_has_rule_i[6]}}
   424.2 {{bank_has_rule_i[1]}}
   424.9 {{bank_has_rule_i[3]}}
-  530.5 {{cpl_status_i[0]} {cpl_status_i[3]}}
-  530.6 {{cpl_status_i[1]} {cpl_status_i[2]}}
-  531.4 {{cpl_moves_i[8]}}
-  534.4 {{cpl_moves_i[2]} {cpl_moves_i[11]} {cpl_moves_i[12]} {cpl_moves_i[13]} {cpl_moves_i[14]}}
-  534.9 {{cpl_moves_i[7]}}
-  536.0 {{cpl_moves_i[3]}}
-  537.7 {{cpl_moves_i[1]}}
-  537.8 {{cpl_moves_i[5]}}
-  538.0 {{cpl_moves_i[6]}}
-  538.5 {{cpl_moves_i[15]}}
-  539.0 {{cpl_moves_i[0]} {cpl_moves_i[10]}}
-  539.5 {{cpl_moves_i[4]}}
-  539.7 {{cpl_moves_i[9]}}
   644.4 {{axil_araddr_i[2]} {axil_araddr_i[3]} {axil_araddr_i[4]} {axil_araddr_i[5]} {axil_araddr_i[6]} {axil_araddr_i[7]} {axil_araddr_i[8]} {axil_araddr_i[9]} {axil_araddr_i[10]} {axil_araddr_i[11]} axil_arvalid_i {axil_awaddr_i[2]} {axil_awaddr_i[3]} {axil_awaddr_i[4]} {axil_awaddr_i[5]} {axil_awaddr_i[6]} {axil_awaddr_i[7]} {axil_awaddr_i[8]} {axil_awaddr_i[9]} {axil_awaddr_i[10]} {axil_awaddr_i[11]} axil_awvalid_i axil_bready_i axil_rready_i {axil_wdata_i[0]} {axil_wdata_i[1]} {axil_wdata_i[2]} {axil_wdata_i[3]} {axil_wdata_i[4]} {axil_wdata_i[5]} {axil_wdata_i[6]} {axil_wdata_i[7]} {axil_wdata_i[8]} {axil_wdata_i[9]} {axil_wdata_i[10]} {axil_wdata_i[11]} {axil_wdata_i[12]} {axil_wdata_i[13]} {axil_wdata_i[14]} {axil_wdata_i[15]} {axil_wdata_i[16]} {axil_wdata_i[17]} {axil_wdata_i[18]} {axil_wdata_i[19]} {axil_wdata_i[20]} {axil_wdata_i[21]} {axil_wdata_i[22]} {axil_wdata_i[23]} {axil_wdata_i[24]} {axil_wdata_i[25]} {axil_wdata_i[26]} {axil_wdata_i[27]} {axil_wdata_i[28]} {axil_wdata_i[29]} {axil_wstrb_i[0]} {axil_wstrb_i[1]} {axil_wstrb_i[2]} {axil_wstrb_i[3]} axil_wvalid_i}
-  908.6 {cpl_valid_i}
-  1053.0 {{cmd_busy_i[2]}}
+  913.4 {cpl_valid_i}
   1059.9 {lookup_accepted_i}
-  1072.8 {{cmd_busy_i[3]}}
-  1081.4 {{cmd_busy_i[0]}}
-  1093.5 {{cmd_busy_i[1]}}
-  1111.3 {result_hit_i}
+  1064.8 {{cmd_busy_i[2]}}
+  1078.5 {{cmd_busy_i[0]}}
+  1087.0 {{cmd_busy_i[1]}}
+  1096.8 {{cmd_busy_i[3]}}
+  1147.6 {result_hit_i}
 }
 dict set ila_port_budgets ila_reg_block output {
   44.0 {{axil_bresp_o[0]} {axil_rresp_o[0]}}
@@ -628,7 +614,7 @@ dict set ila_port_budgets ila_reg_block output {
   325.3 {{profiles_o[246]} {profiles_o[585]} {profiles_o[604]} {profiles_o[619]}}
   325.4 {{profiles_o[160]} {profiles_o[161]}}
   325.5 {{profiles_o[286]}}
-  325.6 {{profiles_o[405]} {profiles_o[407]} {profiles_o[434]} {profiles_o[449]}}
+  325.6 {{profiles_o[165]} {profiles_o[405]} {profiles_o[407]} {profiles_o[434]} {profiles_o[449]}}
   325.7 {{profiles_o[268]} {profiles_o[274]}}
   325.8 {{profiles_o[536]} {profiles_o[587]}}
   325.9 {{profiles_o[18]} {profiles_o[22]} {profiles_o[65]} {profiles_o[67]}}
@@ -647,7 +633,7 @@ dict set ila_port_budgets ila_reg_block output {
   328.3 {{profiles_o[345]} {profiles_o[347]} {profiles_o[351]} {profiles_o[424]} {profiles_o[425]} {profiles_o[428]} {profiles_o[617]} {profiles_o[620]} {profiles_o[629]}}
   328.4 {{profiles_o[12]} {profiles_o[143]} {profiles_o[145]}}
   328.5 {{profiles_o[276]} {profiles_o[370]} {profiles_o[431]}}
-  328.6 {{profiles_o[271]} {profiles_o[315]}}
+  328.6 {{profiles_o[271]} {profiles_o[315]} {profiles_o[673]}}
   328.7 {{profiles_o[171]} {profiles_o[193]} {profiles_o[265]} {profiles_o[281]}}
   328.8 {{profiles_o[109]}}
   328.9 {{profiles_o[7]} {profiles_o[85]} {profiles_o[88]} {profiles_o[538]}}
@@ -666,14 +652,14 @@ dict set ila_port_budgets ila_reg_block output {
   330.5 {{profiles_o[197]} {profiles_o[575]} {profiles_o[577]}}
   330.7 {{profiles_o[34]} write_waiting_o}
   330.8 {{profiles_o[235]} {profiles_o[237]}}
-  330.9 {{profiles_o[333]}}
   331.1 {{profiles_o[639]}}
   331.2 {{axil_rdata_o[0]} {axil_rdata_o[9]} {axil_rdata_o[11]} {axil_rdata_o[16]} {axil_rdata_o[19]} {axil_rdata_o[24]} {axil_rdata_o[28]} {axil_rdata_o[29]}}
   331.3 {{profiles_o[526]} {profiles_o[597]} {profiles_o[603]} {profiles_o[628]}}
   331.4 {{profiles_o[400]} {profiles_o[404]} {profiles_o[406]} {profiles_o[412]}}
-  331.7 {{profiles_o[60]} {profiles_o[64]} {profiles_o[66]} {profiles_o[72]} {profiles_o[165]}}
+  331.5 {{profiles_o[336]}}
+  331.7 {{profiles_o[60]} {profiles_o[64]} {profiles_o[66]} {profiles_o[72]}}
   331.8 {{profiles_o[186]} {profiles_o[288]} {profiles_o[334]} {profiles_o[590]} {profiles_o[609]}}
-  331.9 {{profiles_o[636]} {profiles_o[645]} {profiles_o[673]}}
+  331.9 {{profiles_o[636]} {profiles_o[645]}}
   332.0 {{profiles_o[257]} {profiles_o[263]} {profiles_o[633]}}
   332.1 {{profiles_o[438]} {profiles_o[439]} {profiles_o[444]}}
   332.2 {{profiles_o[588]} {profiles_o[602]}}
@@ -683,16 +669,16 @@ dict set ila_port_budgets ila_reg_block output {
   332.9 {{profiles_o[26]} {profiles_o[76]} {profiles_o[248]} {profiles_o[262]}}
   333.0 {{profiles_o[245]}}
   333.1 {{profiles_o[293]} {profiles_o[314]}}
-  333.2 {{profiles_o[82]} {profiles_o[365]} {profiles_o[375]} {profiles_o[376]} {profiles_o[388]} {profiles_o[392]} {profiles_o[394]} {profiles_o[430]} {profiles_o[436]} {profiles_o[442]} {profiles_o[448]} {profiles_o[452]} {profiles_o[453]} {profiles_o[454]} {profiles_o[563]}}
-  333.3 {{profiles_o[75]} {profiles_o[79]} {profiles_o[204]} {profiles_o[358]} {profiles_o[362]} {profiles_o[631]} {profiles_o[634]} {profiles_o[640]} {profiles_o[642]} {profiles_o[643]} {profiles_o[649]} {profiles_o[651]} {profiles_o[652]} {profiles_o[654]}}
-  333.5 {{profiles_o[175]} {profiles_o[181]} {profiles_o[196]} {profiles_o[247]} {profiles_o[336]} {profiles_o[573]}}
+  333.2 {{profiles_o[82]} {profiles_o[338]} {profiles_o[365]} {profiles_o[375]} {profiles_o[376]} {profiles_o[388]} {profiles_o[392]} {profiles_o[394]} {profiles_o[430]} {profiles_o[436]} {profiles_o[442]} {profiles_o[448]} {profiles_o[452]} {profiles_o[453]} {profiles_o[454]} {profiles_o[563]}}
+  333.3 {{profiles_o[75]} {profiles_o[79]} {profiles_o[204]} {profiles_o[333]} {profiles_o[358]} {profiles_o[362]} {profiles_o[631]} {profiles_o[634]} {profiles_o[640]} {profiles_o[642]} {profiles_o[643]} {profiles_o[649]} {profiles_o[651]} {profiles_o[652]} {profiles_o[654]}}
+  333.5 {{profiles_o[175]} {profiles_o[181]} {profiles_o[196]} {profiles_o[247]} {profiles_o[573]}}
   333.6 {{profiles_o[35]} {profiles_o[36]} {profiles_o[37]} {profiles_o[43]} {profiles_o[48]} {profiles_o[52]} {profiles_o[54]} {profiles_o[90]} {profiles_o[94]} {profiles_o[96]} {profiles_o[108]} {profiles_o[112]} {profiles_o[114]} {profiles_o[210]} {profiles_o[506]}}
   333.7 {{axil_rdata_o[7]} {axil_rdata_o[13]} {axil_rdata_o[15]} {profiles_o[354]} {profiles_o[371]} {profiles_o[377]} {profiles_o[382]} {profiles_o[383]} {profiles_o[463]} {profiles_o[466]} {profiles_o[475]}}
   333.8 {{profiles_o[77]} {profiles_o[233]} {profiles_o[461]} {profiles_o[464]} {profiles_o[470]} {profiles_o[472]} {profiles_o[473]} {profiles_o[479]} {profiles_o[481]} {profiles_o[482]} {profiles_o[484]} {profiles_o[519]} {profiles_o[550]} {profiles_o[583]}}
   333.9 {{profiles_o[223]} {profiles_o[291]} {profiles_o[294]} {profiles_o[296]} {profiles_o[300]} {profiles_o[302]} {profiles_o[303]} {profiles_o[305]} {profiles_o[309]} {profiles_o[311]} {profiles_o[312]} {profiles_o[555]}}
   334.0 {{profiles_o[340]} {profiles_o[344]} {profiles_o[346]} {profiles_o[350]} {profiles_o[353]} {profiles_o[401]}}
   334.1 {{profiles_o[413]} {profiles_o[465]}}
-  334.2 {{profiles_o[121]} {profiles_o[124]} {profiles_o[126]} {profiles_o[130]} {profiles_o[132]} {profiles_o[133]} {profiles_o[135]} {profiles_o[139]} {profiles_o[141]} {profiles_o[142]} {profiles_o[144]} {profiles_o[548]} {profiles_o[566]}}
+  334.2 {{profiles_o[121]} {profiles_o[124]} {profiles_o[126]} {profiles_o[130]} {profiles_o[132]} {profiles_o[133]} {profiles_o[135]} {profiles_o[139]} {profiles_o[141]} {profiles_o[142]} {profiles_o[144]} {profiles_o[548]} {profiles_o[566]} {profiles_o[675]}}
   334.3 {{profiles_o[14]} {profiles_o[105]}}
   334.4 {{profiles_o[441]} {profiles_o[572]} {profiles_o[677]}}
   334.5 {{profiles_o[125]} {profiles_o[179]}}
@@ -703,7 +689,7 @@ dict set ila_port_budgets ila_reg_block output {
   335.0 {{profiles_o[8]}}
   335.1 {{profiles_o[15]} {profiles_o[73]} {profiles_o[115]}}
   335.2 {{profiles_o[243]} {profiles_o[285]}}
-  335.3 {{profiles_o[227]} {profiles_o[549]} {profiles_o[554]}}
+  335.3 {{profiles_o[227]} {profiles_o[549]} {profiles_o[554]} {profiles_o[678]}}
   335.5 {{profiles_o[44]}}
   335.7 {{profiles_o[551]}}
   335.8 {{profiles_o[408]} {profiles_o[411]}}
@@ -722,43 +708,42 @@ dict set ila_port_budgets ila_reg_block output {
   337.5 {{profiles_o[337]}}
   337.6 {{profiles_o[367]}}
   337.7 {{profiles_o[352]} {profiles_o[355]} {profiles_o[410]} {profiles_o[679]}}
-  337.8 {{profiles_o[100]}}
-  337.9 {{profiles_o[117]} {profiles_o[172]} {profiles_o[190]} {profiles_o[256]} {profiles_o[338]} {profiles_o[409]}}
+  337.8 {{profiles_o[100]} {profiles_o[505]}}
+  337.9 {{profiles_o[117]} {profiles_o[172]} {profiles_o[190]} {profiles_o[256]} {profiles_o[409]}}
   338.0 {{profiles_o[187]} {profiles_o[199]} {profiles_o[356]} {profiles_o[458]} {profiles_o[467]}}
   338.1 {{profiles_o[70]} {profiles_o[381]} {profiles_o[474]}}
   338.2 {{profiles_o[2]} {profiles_o[57]} {profiles_o[69]} {profiles_o[86]} {profiles_o[182]} {profiles_o[379]} {profiles_o[384]} {profiles_o[433]}}
-  338.4 {{profiles_o[16]} {profiles_o[118]} {profiles_o[397]}}
+  338.4 {{profiles_o[16]} {profiles_o[118]} {profiles_o[168]} {profiles_o[397]}}
   338.5 {{profiles_o[93]} {profiles_o[127]}}
   338.6 {{profiles_o[41]} {profiles_o[99]} {profiles_o[134]} {profiles_o[214]} {profiles_o[456]} {profiles_o[476]}}
   338.7 {{profiles_o[366]} {profiles_o[422]} {profiles_o[427]}}
-  338.8 {{profiles_o[39]} {profiles_o[415]}}
+  338.8 {{profiles_o[39]} {profiles_o[335]} {profiles_o[415]} {profiles_o[503]}}
   339.0 {{profiles_o[74]} {profiles_o[116]} {profiles_o[250]} {profiles_o[432]}}
   339.1 {{profiles_o[644]}}
   339.2 {{profiles_o[87]} {profiles_o[349]} {profiles_o[378]} {profiles_o[380]} {profiles_o[396]} {profiles_o[417]}}
   339.3 {{profiles_o[80]} {profiles_o[92]} {profiles_o[306]} {profiles_o[385]} {profiles_o[674]}}
   339.4 {{profiles_o[167]} {profiles_o[216]} {profiles_o[637]} {profiles_o[646]}}
   339.5 {{profiles_o[38]} {profiles_o[56]} {profiles_o[418]} {profiles_o[509]}}
-  339.6 {{profiles_o[304]} {profiles_o[543]} {profiles_o[556]} {profiles_o[561]} {profiles_o[568]} {profiles_o[678]}}
+  339.6 {{profiles_o[304]} {profiles_o[543]} {profiles_o[556]} {profiles_o[561]} {profiles_o[568]}}
   339.7 {{profiles_o[9]} {profiles_o[40]}}
   339.8 {{profiles_o[45]} {profiles_o[83]}}
   340.0 {{profiles_o[78]} {profiles_o[164]} {profiles_o[297]} {profiles_o[423]}}
   340.1 {{profiles_o[228]}}
   340.2 {{profiles_o[203]} {profiles_o[221]}}
-  340.4 {{profiles_o[163]} {profiles_o[542]} {profiles_o[557]} {profiles_o[560]} {profiles_o[569]}}
+  340.4 {{profiles_o[542]} {profiles_o[557]} {profiles_o[560]} {profiles_o[569]}}
   340.5 {{profiles_o[129]}}
-  340.8 {{profiles_o[675]}}
   341.0 {{profiles_o[202]} {profiles_o[217]} {profiles_o[220]} {profiles_o[229]}}
+  341.3 {{profiles_o[508]}}
   341.6 {{profiles_o[507]}}
-  341.7 {{profiles_o[508]}}
   342.0 {{profiles_o[403]}}
   342.2 {{axil_bresp_o[1]} {axil_rresp_o[1]}}
   342.3 {{profiles_o[63]}}
   342.4 {{axil_rdata_o[1]} {axil_rdata_o[2]} {axil_rdata_o[3]} {axil_rdata_o[4]} {axil_rdata_o[5]} {axil_rdata_o[8]} {axil_rdata_o[10]} {axil_rdata_o[12]} {axil_rdata_o[14]} {axil_rdata_o[17]} {axil_rdata_o[18]} {axil_rdata_o[20]} {axil_rdata_o[21]} {axil_rdata_o[22]} {axil_rdata_o[23]} {axil_rdata_o[25]} {axil_rdata_o[26]} {axil_rdata_o[27]} {axil_rdata_o[31]} {profiles_o[446]}}
   342.5 {{profiles_o[451]}}
-  342.6 {{profiles_o[361]} {profiles_o[503]}}
+  342.6 {{profiles_o[361]}}
   342.8 {{profiles_o[402]}}
   342.9 {{profiles_o[106]}}
-  343.0 {{profiles_o[111]} {profiles_o[368]} {profiles_o[635]}}
+  343.0 {{profiles_o[111]} {profiles_o[163]} {profiles_o[368]} {profiles_o[635]}}
   343.1 {{profiles_o[62]} {profiles_o[343]} {profiles_o[348]} {profiles_o[421]}}
   343.3 {{profiles_o[136]} {profiles_o[386]} {profiles_o[450]}}
   343.4 {{profiles_o[360]} {profiles_o[447]} {profiles_o[459]}}
@@ -772,10 +757,7 @@ dict set ila_port_budgets ila_reg_block output {
   344.8 {{profiles_o[372]} {profiles_o[399]}}
   345.2 {{profiles_o[339]}}
   345.3 {{profiles_o[59]}}
-  345.5 {{profiles_o[505]}}
-  345.6 {{profiles_o[168]}}
   347.0 {axil_bvalid_o}
-  347.3 {{profiles_o[335]}}
   355.8 {axil_rvalid_o}
   595.1 {axil_arready_o}
   953.6 {axil_awready_o}
@@ -789,23 +771,21 @@ dict set ila_port_budgets ila_reset_sync output {
 }
 dict set ila_port_budgets ila_result_queue input {
   44.0 {{push_i[109]} {push_i[110]} {push_i[111]} {push_i[112]} {push_i[113]} {push_i[114]} {push_i[115]} {push_i[116]} {push_i[117]} {push_i[118]} {push_i[119]} {push_i[120]} {push_i[121]} {push_i[122]} {push_i[123]} {push_i[124]} {push_i[125]} {push_i[126]}}
-  294.0 {push_valid_i}
-  308.3 {{push_i[96]} {push_i[97]} {push_i[98]} {push_i[99]} {push_i[100]} {push_i[101]} {push_i[102]} {push_i[103]} {push_i[104]} {push_i[105]} {push_i[106]} {push_i[107]}}
-  308.5 {{push_i[64]} {push_i[65]} {push_i[66]} {push_i[67]} {push_i[68]} {push_i[69]} {push_i[70]} {push_i[71]} {push_i[72]} {push_i[73]} {push_i[74]} {push_i[75]} {push_i[76]} {push_i[77]} {push_i[78]} {push_i[79]} {push_i[80]} {push_i[81]} {push_i[82]} {push_i[83]} {push_i[84]} {push_i[85]} {push_i[86]} {push_i[87]} {push_i[88]} {push_i[89]} {push_i[90]} {push_i[91]} {push_i[92]} {push_i[93]} {push_i[94]} {push_i[95]}}
-  308.6 {{push_i[0]} {push_i[1]} {push_i[2]} {push_i[3]} {push_i[4]} {push_i[5]} {push_i[6]} {push_i[7]} {push_i[8]} {push_i[9]} {push_i[10]} {push_i[11]} {push_i[12]} {push_i[13]} {push_i[14]} {push_i[15]} {push_i[16]} {push_i[17]} {push_i[18]} {push_i[19]} {push_i[20]} {push_i[21]} {push_i[22]} {push_i[23]} {push_i[24]} {push_i[25]} {push_i[26]} {push_i[27]} {push_i[28]} {push_i[29]} {push_i[30]} {push_i[31]} {push_i[32]} {push_i[33]} {push_i[34]} {push_i[35]} {push_i[36]} {push_i[37]} {push_i[38]} {push_i[39]} {push_i[40]} {push_i[41]} {push_i[42]} {push_i[43]} {push_i[44]} {push_i[45]} {push_i[46]} {push_i[47]} {push_i[48]} {push_i[49]} {push_i[50]} {push_i[51]} {push_i[52]} {push_i[53]} {push_i[54]} {push_i[55]} {push_i[56]} {push_i[57]} {push_i[58]} {push_i[59]} {push_i[60]} {push_i[61]} {push_i[62]} {push_i[63]} {push_i[108]} {push_i[127]}}
+  304.6 {push_valid_i}
+  307.9 {{push_i[96]} {push_i[97]} {push_i[98]} {push_i[99]} {push_i[100]} {push_i[101]} {push_i[102]} {push_i[103]} {push_i[104]} {push_i[105]} {push_i[106]} {push_i[107]}}
+  308.1 {{push_i[64]} {push_i[65]} {push_i[66]} {push_i[67]} {push_i[68]} {push_i[69]} {push_i[70]} {push_i[71]} {push_i[72]} {push_i[73]} {push_i[74]} {push_i[75]} {push_i[76]} {push_i[77]} {push_i[78]} {push_i[79]} {push_i[80]} {push_i[81]} {push_i[82]} {push_i[83]} {push_i[84]} {push_i[85]} {push_i[86]} {push_i[87]} {push_i[88]} {push_i[89]} {push_i[90]} {push_i[91]} {push_i[92]} {push_i[93]} {push_i[94]} {push_i[95]}}
+  308.2 {{push_i[0]} {push_i[1]} {push_i[2]} {push_i[3]} {push_i[4]} {push_i[5]} {push_i[6]} {push_i[7]} {push_i[8]} {push_i[9]} {push_i[10]} {push_i[11]} {push_i[12]} {push_i[13]} {push_i[14]} {push_i[15]} {push_i[16]} {push_i[17]} {push_i[18]} {push_i[19]} {push_i[20]} {push_i[21]} {push_i[22]} {push_i[23]} {push_i[24]} {push_i[25]} {push_i[26]} {push_i[27]} {push_i[28]} {push_i[29]} {push_i[30]} {push_i[31]} {push_i[32]} {push_i[33]} {push_i[34]} {push_i[35]} {push_i[36]} {push_i[37]} {push_i[38]} {push_i[39]} {push_i[40]} {push_i[41]} {push_i[42]} {push_i[43]} {push_i[44]} {push_i[45]} {push_i[46]} {push_i[47]} {push_i[48]} {push_i[49]} {push_i[50]} {push_i[51]} {push_i[52]} {push_i[53]} {push_i[54]} {push_i[55]} {push_i[56]} {push_i[57]} {push_i[58]} {push_i[59]} {push_i[60]} {push_i[61]} {push_i[62]} {push_i[63]} {push_i[108]} {push_i[127]}}
   339.8 {rst_ni}
   644.4 {result_tready_i}
 }
 dict set ila_port_budgets ila_result_queue output {
-  620.1 {result_tvalid_o}
-  627.0 {{result_tdata_o[109]} {result_tdata_o[110]} {result_tdata_o[113]} {result_tdata_o[114]} {result_tdata_o[116]} {result_tdata_o[117]} {result_tdata_o[121]} {result_tdata_o[123]}}
-  630.4 {{result_tdata_o[126]}}
-  634.5 {{result_tdata_o[99]} {result_tdata_o[100]} {result_tdata_o[102]} {result_tdata_o[103]} {result_tdata_o[104]} {result_tdata_o[105]} {result_tdata_o[106]} {result_tdata_o[107]}}
-  634.9 {{result_tdata_o[64]} {result_tdata_o[65]} {result_tdata_o[66]} {result_tdata_o[67]} {result_tdata_o[68]} {result_tdata_o[71]} {result_tdata_o[74]} {result_tdata_o[76]} {result_tdata_o[78]} {result_tdata_o[79]} {result_tdata_o[84]} {result_tdata_o[87]} {result_tdata_o[88]} {result_tdata_o[89]} {result_tdata_o[91]} {result_tdata_o[94]}}
-  635.0 {{result_tdata_o[0]} {result_tdata_o[1]} {result_tdata_o[2]} {result_tdata_o[3]} {result_tdata_o[4]} {result_tdata_o[5]} {result_tdata_o[6]} {result_tdata_o[7]} {result_tdata_o[8]} {result_tdata_o[9]} {result_tdata_o[10]} {result_tdata_o[11]} {result_tdata_o[12]} {result_tdata_o[13]} {result_tdata_o[14]} {result_tdata_o[15]} {result_tdata_o[16]} {result_tdata_o[17]} {result_tdata_o[18]} {result_tdata_o[19]} {result_tdata_o[20]} {result_tdata_o[21]} {result_tdata_o[22]} {result_tdata_o[23]} {result_tdata_o[24]} {result_tdata_o[25]} {result_tdata_o[26]} {result_tdata_o[27]} {result_tdata_o[28]} {result_tdata_o[29]} {result_tdata_o[30]} {result_tdata_o[31]} {result_tdata_o[32]} {result_tdata_o[33]} {result_tdata_o[34]} {result_tdata_o[35]} {result_tdata_o[36]} {result_tdata_o[37]} {result_tdata_o[38]} {result_tdata_o[39]} {result_tdata_o[40]} {result_tdata_o[41]} {result_tdata_o[42]} {result_tdata_o[43]} {result_tdata_o[44]} {result_tdata_o[45]} {result_tdata_o[46]} {result_tdata_o[47]} {result_tdata_o[48]} {result_tdata_o[49]} {result_tdata_o[56]} {result_tdata_o[57]} {result_tdata_o[58]} {result_tdata_o[59]}}
-  636.0 {{result_tdata_o[50]} {result_tdata_o[51]} {result_tdata_o[52]} {result_tdata_o[53]} {result_tdata_o[54]} {result_tdata_o[55]} {result_tdata_o[60]} {result_tdata_o[61]} {result_tdata_o[62]} {result_tdata_o[63]} {result_tdata_o[69]} {result_tdata_o[70]} {result_tdata_o[72]} {result_tdata_o[73]} {result_tdata_o[75]} {result_tdata_o[77]} {result_tdata_o[80]} {result_tdata_o[81]} {result_tdata_o[82]} {result_tdata_o[83]} {result_tdata_o[85]} {result_tdata_o[86]} {result_tdata_o[90]} {result_tdata_o[92]} {result_tdata_o[93]} {result_tdata_o[95]} {result_tdata_o[96]} {result_tdata_o[97]} {result_tdata_o[98]} {result_tdata_o[101]} {result_tdata_o[108]} {result_tdata_o[111]} {result_tdata_o[112]} {result_tdata_o[115]} {result_tdata_o[118]} {result_tdata_o[119]} {result_tdata_o[120]} {result_tdata_o[122]} {result_tdata_o[124]} {result_tdata_o[125]}}
-  638.2 {{result_tdata_o[127]}}
-  878.6 {result_taken_o}
+  567.4 {{result_tdata_o[109]} {result_tdata_o[110]} {result_tdata_o[111]} {result_tdata_o[112]} {result_tdata_o[113]} {result_tdata_o[114]} {result_tdata_o[115]} {result_tdata_o[116]} {result_tdata_o[117]} {result_tdata_o[118]} {result_tdata_o[119]} {result_tdata_o[120]} {result_tdata_o[121]} {result_tdata_o[122]} {result_tdata_o[123]} {result_tdata_o[124]} {result_tdata_o[125]} {result_tdata_o[126]}}
+  588.6 {{result_tdata_o[96]} {result_tdata_o[97]} {result_tdata_o[98]} {result_tdata_o[99]} {result_tdata_o[100]} {result_tdata_o[101]} {result_tdata_o[102]} {result_tdata_o[103]} {result_tdata_o[104]} {result_tdata_o[105]} {result_tdata_o[106]} {result_tdata_o[107]}}
+  588.9 {{result_tdata_o[64]} {result_tdata_o[65]} {result_tdata_o[66]} {result_tdata_o[67]} {result_tdata_o[68]} {result_tdata_o[69]} {result_tdata_o[70]} {result_tdata_o[71]} {result_tdata_o[72]} {result_tdata_o[73]} {result_tdata_o[74]} {result_tdata_o[75]} {result_tdata_o[76]} {result_tdata_o[77]} {result_tdata_o[78]} {result_tdata_o[79]} {result_tdata_o[80]} {result_tdata_o[81]} {result_tdata_o[82]} {result_tdata_o[83]} {result_tdata_o[84]} {result_tdata_o[85]} {result_tdata_o[86]} {result_tdata_o[87]} {result_tdata_o[88]} {result_tdata_o[89]} {result_tdata_o[90]} {result_tdata_o[91]} {result_tdata_o[92]} {result_tdata_o[93]} {result_tdata_o[94]} {result_tdata_o[95]}}
+  589.1 {{result_tdata_o[0]} {result_tdata_o[1]} {result_tdata_o[2]} {result_tdata_o[3]} {result_tdata_o[4]} {result_tdata_o[5]} {result_tdata_o[6]} {result_tdata_o[7]} {result_tdata_o[8]} {result_tdata_o[9]} {result_tdata_o[10]} {result_tdata_o[11]} {result_tdata_o[12]} {result_tdata_o[13]} {result_tdata_o[14]} {result_tdata_o[15]} {result_tdata_o[16]} {result_tdata_o[17]} {result_tdata_o[18]} {result_tdata_o[19]} {result_tdata_o[20]} {result_tdata_o[21]} {result_tdata_o[22]} {result_tdata_o[23]} {result_tdata_o[24]} {result_tdata_o[25]} {result_tdata_o[26]} {result_tdata_o[27]} {result_tdata_o[28]} {result_tdata_o[29]} {result_tdata_o[30]} {result_tdata_o[31]} {result_tdata_o[32]} {result_tdata_o[33]} {result_tdata_o[34]} {result_tdata_o[35]} {result_tdata_o[36]} {result_tdata_o[37]} {result_tdata_o[38]} {result_tdata_o[39]} {result_tdata_o[40]} {result_tdata_o[41]} {result_tdata_o[42]} {result_tdata_o[43]} {result_tdata_o[44]} {result_tdata_o[45]} {result_tdata_o[46]} {result_tdata_o[47]} {result_tdata_o[48]} {result_tdata_o[49]} {result_tdata_o[50]} {result_tdata_o[51]} {result_tdata_o[52]} {result_tdata_o[53]} {result_tdata_o[54]} {result_tdata_o[55]} {result_tdata_o[56]} {result_tdata_o[57]} {result_tdata_o[58]} {result_tdata_o[59]} {result_tdata_o[60]} {result_tdata_o[61]} {result_tdata_o[62]} {result_tdata_o[63]} {result_tdata_o[108]}}
+  592.2 {{result_tdata_o[127]}}
+  635.9 {result_tvalid_o}
+  914.9 {result_taken_o}
 }
 dict set ila_port_budgets ila_rule_expander_buffer input {
   300.2 {{write_string_i[16]}}
@@ -840,39 +820,37 @@ dict set ila_port_budgets ila_rule_expander_buffer input {
   556.2 {write_i}
 }
 dict set ila_port_budgets ila_rule_expander_buffer output {
-  1009.0 {{read_string_o[5]} {read_string_o[95]}}
-  1009.1 {{read_string_o[63]}}
-  1010.1 {{read_string_o[29]}}
-  1010.4 {{read_string_o[45]} {read_string_o[46]}}
+  1005.3 {{read_string_o[95]}}
+  1006.4 {{read_string_o[29]}}
+  1007.6 {{read_string_o[5]} {read_string_o[63]}}
+  1008.0 {{read_string_o[3]} {read_string_o[17]} {read_string_o[18]} {read_string_o[24]}}
+  1011.0 {{read_string_o[45]} {read_string_o[46]}}
   1011.1 {{read_string_o[66]} {read_string_o[67]}}
   1011.4 {{read_string_o[80]} {read_string_o[81]} {read_string_o[84]} {read_string_o[91]}}
-  1011.7 {{read_string_o[3]} {read_string_o[17]} {read_string_o[18]} {read_string_o[24]}}
-  1012.1 {{read_string_o[58]} {read_string_o[59]}}
-  1012.5 {{read_string_o[42]} {read_string_o[44]}}
+  1011.8 {{read_string_o[9]} {read_string_o[15]}}
+  1012.5 {{read_string_o[38]}}
+  1012.7 {{read_string_o[58]} {read_string_o[59]}}
   1013.1 {{read_string_o[13]} {read_string_o[20]} {read_string_o[31]}}
-  1013.2 {{read_string_o[88]}}
-  1014.0 {{read_string_o[40]} {read_string_o[43]} {read_string_o[47]} {read_string_o[51]} {read_string_o[54]} {read_string_o[62]} {read_string_o[65]} {read_string_o[69]} {read_string_o[71]} {read_string_o[72]} {read_string_o[83]} {read_string_o[86]}}
-  1014.3 {{read_string_o[4]}}
-  1014.5 {{read_string_o[89]} {read_string_o[90]}}
-  1014.9 {{read_string_o[16]} {read_string_o[19]} {read_string_o[22]} {read_string_o[28]}}
-  1015.5 {{read_string_o[9]} {read_string_o[15]}}
-  1015.9 {{read_string_o[38]}}
-  1017.2 {{read_string_o[21]} {read_string_o[73]} {read_string_o[94]}}
-  1017.8 {{read_string_o[37]} {read_string_o[49]} {read_string_o[55]} {read_string_o[60]}}
-  1017.9 {{read_string_o[50]} {read_string_o[53]}}
+  1013.2 {{read_string_o[42]} {read_string_o[44]}}
+  1013.9 {{read_string_o[88]}}
+  1014.6 {{read_string_o[40]} {read_string_o[43]} {read_string_o[47]} {read_string_o[51]} {read_string_o[54]} {read_string_o[62]} {read_string_o[65]} {read_string_o[69]} {read_string_o[71]} {read_string_o[72]} {read_string_o[83]} {read_string_o[86]}}
+  1014.9 {{read_string_o[4]}}
+  1015.1 {{read_string_o[89]} {read_string_o[90]}}
+  1015.5 {{read_string_o[16]} {read_string_o[19]} {read_string_o[22]} {read_string_o[28]}}
+  1017.8 {{read_string_o[21]} {read_string_o[73]} {read_string_o[94]}}
+  1018.2 {{read_string_o[33]} {read_string_o[34]} {read_string_o[41]} {read_string_o[48]} {read_string_o[52]} {read_string_o[61]}}
+  1018.4 {{read_string_o[37]} {read_string_o[49]} {read_string_o[55]} {read_string_o[60]}}
+  1018.5 {{read_string_o[36]} {read_string_o[39]} {read_string_o[50]} {read_string_o[53]}}
+  1018.6 {{read_string_o[0]} {read_string_o[1]} {read_string_o[2]} {read_string_o[6]} {read_string_o[7]} {read_string_o[8]} {read_string_o[10]}}
+  1019.0 {{read_string_o[11]} {read_string_o[12]} {read_string_o[14]} {read_string_o[23]} {read_string_o[25]} {read_string_o[27]} {read_string_o[56]} {read_string_o[57]}}
   1019.2 {{read_string_o[87]}}
   1019.4 {{read_string_o[68]} {read_string_o[70]} {read_string_o[74]} {read_string_o[78]} {read_string_o[85]}}
-  1019.7 {{read_string_o[0]} {read_string_o[1]} {read_string_o[2]} {read_string_o[6]} {read_string_o[7]} {read_string_o[8]} {read_string_o[10]}}
-  1021.9 {{read_string_o[34]} {read_string_o[36]} {read_string_o[39]}}
-  1022.0 {{read_string_o[33]} {read_string_o[41]} {read_string_o[48]} {read_string_o[52]} {read_string_o[61]}}
-  1022.7 {{read_string_o[11]} {read_string_o[12]} {read_string_o[14]} {read_string_o[23]} {read_string_o[25]} {read_string_o[27]}}
-  1022.8 {{read_string_o[56]} {read_string_o[57]}}
   1024.7 {{read_string_o[26]}}
   1025.6 {{read_string_o[30]}}
-  1028.2 {{read_string_o[92]} {read_string_o[93]}}
+  1028.1 {{read_string_o[35]}}
   1028.3 {{read_string_o[32]}}
-  1030.3 {{read_string_o[64]} {read_string_o[75]} {read_string_o[76]} {read_string_o[77]} {read_string_o[79]} {read_string_o[82]}}
-  1031.8 {{read_string_o[35]}}
+  1028.8 {{read_string_o[64]} {read_string_o[75]} {read_string_o[76]} {read_string_o[77]} {read_string_o[79]} {read_string_o[82]} {read_string_o[92]}}
+  1029.2 {{read_string_o[93]}}
 }
 dict set ila_port_budgets ila_rule_expander_emit input {
   339.8 {rst_ni}
@@ -957,41 +935,39 @@ dict set ila_port_budgets ila_rule_expander_emit input {
   542.5 {{pattern_i[452]} {pattern_i[457]} {pattern_i[459]} {pattern_i[461]} {pattern_i[468]} {pattern_i[473]} {pattern_i[475]} {pattern_i[477]} {pattern_i[484]} {pattern_i[489]} {pattern_i[490]} {pattern_i[491]} {pattern_i[493]} {pattern_i[505]} {pattern_i[507]} {pattern_i[509]} {pattern_i[516]} {pattern_i[521]} {pattern_i[523]} {pattern_i[525]} {pattern_i[537]} {pattern_i[539]} {pattern_i[541]} {pattern_i[547]}}
   542.7 {{pattern_i[462]} {pattern_i[465]} {pattern_i[469]} {pattern_i[481]} {pattern_i[494]} {pattern_i[497]} {pattern_i[499]} {pattern_i[501]} {pattern_i[511]} {pattern_i[513]} {pattern_i[514]} {pattern_i[515]} {pattern_i[517]} {pattern_i[527]} {pattern_i[529]} {pattern_i[533]} {pattern_i[542]} {pattern_i[545]} {pattern_i[546]} {pattern_i[549]}}
   546.7 {{pattern_i[453]} {pattern_i[485]}}
-  1009.0 {{read_string_i[5]} {read_string_i[95]}}
-  1009.1 {{read_string_i[63]}}
-  1010.1 {{read_string_i[29]}}
-  1010.4 {{read_string_i[45]} {read_string_i[46]}}
+  1005.3 {{read_string_i[95]}}
+  1006.4 {{read_string_i[29]}}
+  1007.6 {{read_string_i[5]} {read_string_i[63]}}
+  1008.0 {{read_string_i[3]} {read_string_i[17]} {read_string_i[18]} {read_string_i[24]}}
+  1011.0 {{read_string_i[45]} {read_string_i[46]}}
   1011.1 {{read_string_i[66]} {read_string_i[67]}}
   1011.4 {{read_string_i[80]} {read_string_i[81]} {read_string_i[84]} {read_string_i[91]}}
-  1011.7 {{read_string_i[3]} {read_string_i[17]} {read_string_i[18]} {read_string_i[24]}}
-  1012.1 {{read_string_i[58]} {read_string_i[59]}}
-  1012.5 {{read_string_i[42]} {read_string_i[44]}}
+  1011.8 {{read_string_i[9]} {read_string_i[15]}}
+  1012.5 {{read_string_i[38]}}
+  1012.7 {{read_string_i[58]} {read_string_i[59]}}
   1013.1 {{read_string_i[13]} {read_string_i[20]} {read_string_i[31]}}
-  1013.2 {{read_string_i[88]}}
-  1014.0 {{read_string_i[40]} {read_string_i[43]} {read_string_i[47]} {read_string_i[51]} {read_string_i[54]} {read_string_i[62]} {read_string_i[65]} {read_string_i[69]} {read_string_i[71]} {read_string_i[72]} {read_string_i[83]} {read_string_i[86]}}
-  1014.3 {{read_string_i[4]}}
-  1014.5 {{read_string_i[89]} {read_string_i[90]}}
-  1014.9 {{read_string_i[16]} {read_string_i[19]} {read_string_i[22]} {read_string_i[28]}}
-  1015.5 {{read_string_i[9]} {read_string_i[15]}}
-  1015.9 {{read_string_i[38]}}
-  1017.2 {{read_string_i[21]} {read_string_i[73]} {read_string_i[94]}}
-  1017.8 {{read_string_i[37]} {read_string_i[49]} {read_string_i[55]} {read_string_i[60]}}
-  1017.9 {{read_string_i[50]} {read_string_i[53]}}
+  1013.2 {{read_string_i[42]} {read_string_i[44]}}
+  1013.9 {{read_string_i[88]}}
+  1014.6 {{read_string_i[40]} {read_string_i[43]} {read_string_i[47]} {read_string_i[51]} {read_string_i[54]} {read_string_i[62]} {read_string_i[65]} {read_string_i[69]} {read_string_i[71]} {read_string_i[72]} {read_string_i[83]} {read_string_i[86]}}
+  1014.9 {{read_string_i[4]}}
+  1015.1 {{read_string_i[89]} {read_string_i[90]}}
+  1015.5 {{read_string_i[16]} {read_string_i[19]} {read_string_i[22]} {read_string_i[28]}}
+  1017.8 {{read_string_i[21]} {read_string_i[73]} {read_string_i[94]}}
+  1018.2 {{read_string_i[33]} {read_string_i[34]} {read_string_i[41]} {read_string_i[48]} {read_string_i[52]} {read_string_i[61]}}
+  1018.4 {{read_string_i[37]} {read_string_i[49]} {read_string_i[55]} {read_string_i[60]}}
+  1018.5 {{read_string_i[36]} {read_string_i[39]} {read_string_i[50]} {read_string_i[53]}}
+  1018.6 {{read_string_i[0]} {read_string_i[1]} {read_string_i[2]} {read_string_i[6]} {read_string_i[7]} {read_string_i[8]} {read_string_i[10]}}
+  1019.0 {{read_string_i[11]} {read_string_i[12]} {read_string_i[14]} {read_string_i[23]} {read_string_i[25]} {read_string_i[27]} {read_string_i[56]} {read_string_i[57]}}
   1019.2 {{read_string_i[87]}}
   1019.4 {{read_string_i[68]} {read_string_i[70]} {read_string_i[74]} {read_string_i[78]} {read_string_i[85]}}
-  1019.7 {{read_string_i[0]} {read_string_i[1]} {read_string_i[2]} {read_string_i[6]} {read_string_i[7]} {read_string_i[8]} {read_string_i[10]}}
-  1021.9 {{read_string_i[34]} {read_string_i[36]} {read_string_i[39]}}
-  1022.0 {{read_string_i[33]} {read_string_i[41]} {read_string_i[48]} {read_string_i[52]} {read_string_i[61]}}
-  1022.7 {{read_string_i[11]} {read_string_i[12]} {read_string_i[14]} {read_string_i[23]} {read_string_i[25]} {read_string_i[27]}}
-  1022.8 {{read_string_i[56]} {read_string_i[57]}}
   1024.7 {{read_string_i[26]}}
   1025.6 {{read_string_i[30]}}
-  1028.2 {{read_string_i[92]} {read_string_i[93]}}
+  1028.1 {{read_string_i[35]}}
   1028.3 {{read_string_i[32]}}
-  1030.3 {{read_string_i[64]} {read_string_i[75]} {read_string_i[76]} {read_string_i[77]} {read_string_i[79]} {read_string_i[82]}}
-  1031.8 {{read_string_i[35]}}
+  1028.8 {{read_string_i[64]} {read_string_i[75]} {read_string_i[76]} {read_string_i[77]} {read_string_i[79]} {read_string_i[82]} {read_string_i[92]}}
+  1029.2 {{read_string_i[93]}}
   1157.7 {entry_ready_i}
-  1286.2 {start_i}
+  1174.4 {start_i}
 }
 dict set ila_port_budgets ila_rule_expander_emit output {
   300.2 {{entry_o[639]}}
@@ -1053,18 +1029,15 @@ dict set ila_port_budgets ila_search_arbiter input {
   460.4 {{write_i[8]}}
   644.4 {{lookup_i[0]} {lookup_i[1]} {lookup_i[2]} {lookup_i[3]} {lookup_i[4]} {lookup_i[5]} {lookup_i[6]} {lookup_i[7]} {lookup_i[8]} {lookup_i[9]} {lookup_i[10]} {lookup_i[11]} {lookup_i[12]} {lookup_i[13]} {lookup_i[14]} {lookup_i[15]} {lookup_i[16]} {lookup_i[17]} {lookup_i[18]} {lookup_i[19]} {lookup_i[20]} {lookup_i[21]} {lookup_i[22]} {lookup_i[23]} {lookup_i[24]} {lookup_i[25]} {lookup_i[26]} {lookup_i[27]} {lookup_i[28]} {lookup_i[29]} {lookup_i[30]} {lookup_i[31]} {lookup_i[32]} {lookup_i[33]} {lookup_i[34]} {lookup_i[35]} {lookup_i[36]} {lookup_i[37]} {lookup_i[38]} {lookup_i[39]} {lookup_i[40]} {lookup_i[41]} {lookup_i[42]} {lookup_i[43]} {lookup_i[44]} {lookup_i[45]} {lookup_i[46]} {lookup_i[47]} {lookup_i[48]} {lookup_i[49]} {lookup_i[50]} {lookup_i[51]} {lookup_i[52]} {lookup_i[53]} {lookup_i[54]} {lookup_i[55]} {lookup_i[56]} {lookup_i[57]} {lookup_i[58]} {lookup_i[59]} {lookup_i[60]} {lookup_i[61]} {lookup_i[62]} {lookup_i[63]} {lookup_i[64]} {lookup_i[65]} {lookup_i[66]} {lookup_i[67]} {lookup_i[68]} {lookup_i[69]} {lookup_i[70]} {lookup_i[71]} {lookup_i[72]} {lookup_i[73]} {lookup_i[74]} {lookup_i[75]} {lookup_i[76]} {lookup_i[77]} {lookup_i[78]} {lookup_i[79]} {lookup_i[80]} {lookup_i[81]} {lookup_i[82]} {lookup_i[83]} {lookup_i[84]} {lookup_i[85]} {lookup_i[86]} {lookup_i[87]} {lookup_i[88]} {lookup_i[89]} {lookup_i[90]} {lookup_i[91]} {lookup_i[92]} {lookup_i[93]} {lookup_i[94]} {lookup_i[95]} {lookup_i[96]} {lookup_i[97]} {lookup_i[98]} {lookup_i[99]} {lookup_i[100]} {lookup_i[101]} {lookup_i[102]} {lookup_i[103]} {lookup_i[104]} {lookup_i[105]} {lookup_i[106]} {lookup_i[107]} {lookup_i[108]} {lookup_i[109]} {lookup_i[110]} {lookup_i[111]} {lookup_i[112]} {lookup_i[113]} {lookup_i[114]} {lookup_i[115]} {lookup_i[116]} {lookup_i[117]} {lookup_i[118]} {lookup_i[119]} {lookup_i[120]} {lookup_i[121]} {lookup_i[122]} {lookup_i[123]} {lookup_i[124]} {lookup_i[125]} {lookup_i[126]} {lookup_i[127]} {lookup_i[128]} {lookup_i[129]} {lookup_i[130]} {lookup_i[131]} {lookup_i[132]} {lookup_i[133]} {lookup_i[134]} {lookup_i[135]} {lookup_i[136]} {lookup_i[137]} {lookup_i[138]} {lookup_i[139]} {lookup_i[140]} {lookup_i[141]} {lookup_i[142]} {lookup_i[143]} {lookup_i[144]} {lookup_i[145]} {lookup_i[146]} {lookup_i[147]} {lookup_i[148]} {lookup_i[149]} {lookup_i[150]} {lookup_i[151]} {lookup_i[152]} {lookup_i[153]} {lookup_i[154]} {lookup_i[155]} {lookup_i[156]} {lookup_i[157]} {lookup_i[158]} {lookup_i[159]} {lookup_i[160]} {lookup_i[161]} {lookup_i[162]} {lookup_i[163]} {lookup_i[164]} {lookup_i[165]} {lookup_i[166]} {lookup_i[167]} {lookup_i[168]} {lookup_i[169]} {lookup_i[170]} {lookup_i[171]} {lookup_i[172]} {lookup_i[173]} {lookup_i[174]} {lookup_i[175]} {lookup_i[176]} {lookup_i[177]} {lookup_i[178]} {lookup_i[179]} {lookup_i[180]} {lookup_i[181]} {lookup_i[182]} {lookup_i[183]} {lookup_i[184]} {lookup_i[185]} {lookup_i[186]} {lookup_i[187]} {lookup_i[188]} {lookup_i[189]} {lookup_i[190]} {lookup_i[191]} {lookup_i[192]} {lookup_i[193]} {lookup_i[194]} {lookup_i[195]} {lookup_i[196]} {lookup_i[197]} {lookup_i[198]} {lookup_i[199]} {lookup_i[200]} {lookup_i[201]} {lookup_i[202]} {lookup_i[203]} {lookup_i[204]} {lookup_i[205]} {lookup_i[206]} {lookup_i[207]} {lookup_i[208]} {lookup_i[209]} {lookup_i[210]} {lookup_i[211]} {lookup_i[212]} {lookup_i[213]} {lookup_i[214]} {lookup_i[215]} {lookup_i[216]} {lookup_i[217]} {lookup_i[218]} {lookup_i[219]} {lookup_i[220]} {lookup_i[221]} {lookup_i[222]} {lookup_i[223]} {lookup_i[224]} {lookup_i[225]} {lookup_i[226]} {lookup_i[227]} {lookup_i[228]} {lookup_i[229]} {lookup_i[230]} {lookup_i[231]} {lookup_i[232]} {lookup_i[233]} {lookup_i[234]} {lookup_i[235]} {lookup_i[236]} {lookup_i[237]} {lookup_i[238]} {lookup_i[239]} {lookup_i[240]} {lookup_i[241]} {lookup_i[242]} {lookup_i[243]} {lookup_i[244]} {lookup_i[245]} {lookup_i[246]} {lookup_i[247]} {lookup_i[248]} {lookup_i[249]} {lookup_i[250]} {lookup_i[251]} {lookup_i[252]} {lookup_i[253]} {lookup_i[254]} {lookup_i[255]} {lookup_i[256]} {lookup_i[257]} {lookup_i[258]} {lookup_i[259]} {lookup_i[260]} {lookup_i[261]} {lookup_i[262]} {lookup_i[263]} {lookup_i[264]} {lookup_i[265]} {lookup_i[266]} {lookup_i[267]} {lookup_i[268]} {lookup_i[269]} {lookup_i[270]} {lookup_i[271]} {lookup_i[272]} {lookup_i[273]} {lookup_i[274]} {lookup_i[275]} {lookup_i[276]} {lookup_i[277]} {lookup_i[278]} {lookup_i[279]} {lookup_i[280]} {lookup_i[281]} {lookup_i[282]} {lookup_i[283]} {lookup_i[284]} {lookup_i[285]} {lookup_i[286]} {lookup_i[287]} {lookup_i[288]} {lookup_i[289]} {lookup_i[290]} {lookup_i[291]} {lookup_i[292]} {lookup_i[293]} {lookup_i[294]} {lookup_i[295]} {lookup_i[296]} {lookup_i[297]} {lookup_i[298]} {lookup_i[299]} {lookup_i[300]} {lookup_i[301]} {lookup_i[302]} {lookup_i[303]} {lookup_i[304]} {lookup_i[305]} {lookup_i[306]} {lookup_i[307]} {lookup_i[308]} {lookup_i[309]} {lookup_i[310]} {lookup_i[311]} {lookup_i[312]} {lookup_i[313]} {lookup_i[314]} {lookup_i[315]} {lookup_i[316]} {lookup_i[317]} {lookup_i[318]} {lookup_i[319]} {lookup_i[320]} {lookup_i[321]} {lookup_i[322]} {lookup_i[323]} {lookup_i[324]} {lookup_i[325]} {lookup_i[326]} {lookup_i[327]} {lookup_i[328]} {lookup_i[329]} {lookup_i[330]} {lookup_i[331]} {lookup_i[332]} {lookup_i[333]} {lookup_i[334]} {lookup_i[335]} {lookup_i[336]} {lookup_i[337]} {lookup_i[338]} {lookup_i[339]} {lookup_i[340]} {lookup_i[341]} {lookup_i[342]} {lookup_i[343]} {lookup_i[344]} {lookup_i[345]} {lookup_i[346]} {lookup_i[347]} {lookup_i[348]} {lookup_i[349]} {lookup_i[350]} {lookup_i[351]} {lookup_i[352]} {lookup_i[353]} {lookup_i[354]} {lookup_i[355]} {lookup_i[356]} {lookup_i[357]} {lookup_i[358]} {lookup_i[359]} {lookup_i[360]} {lookup_i[361]} {lookup_i[362]} {lookup_i[363]} {lookup_i[364]} {lookup_i[365]} {lookup_i[366]} {lookup_i[367]} {lookup_i[368]} {lookup_i[369]} {lookup_i[370]} {lookup_i[371]} {lookup_i[372]} {lookup_i[373]} {lookup_i[374]} {lookup_i[375]} {lookup_i[376]} {lookup_i[377]} {lookup_i[378]} {lookup_i[379]} {lookup_i[380]} {lookup_i[381]} {lookup_i[382]} {lookup_i[383]} {lookup_i[384]} {lookup_i[385]} {lookup_i[386]} {lookup_i[387]} {lookup_i[388]} {lookup_i[389]} {lookup_i[390]} {lookup_i[391]} {lookup_i[392]} {lookup_i[393]} {lookup_i[394]} {lookup_i[395]} {lookup_i[396]} {lookup_i[397]} {lookup_i[398]} {lookup_i[399]} {lookup_i[400]} {lookup_i[401]} {lookup_i[402]} {lookup_i[403]} {lookup_i[404]} {lookup_i[405]} {lookup_i[406]} {lookup_i[407]} {lookup_i[408]} {lookup_i[409]} {lookup_i[410]} {lookup_i[411]} {lookup_i[412]} {lookup_i[413]} {lookup_i[414]} {lookup_i[415]} {lookup_i[416]} {lookup_i[417]} {lookup_i[418]} {lookup_i[419]} {lookup_i[420]} {lookup_i[421]} {lookup_i[422]} {lookup_i[423]} {lookup_i[424]} {lookup_i[425]} {lookup_i[426]} {lookup_i[427]} {lookup_i[428]} {lookup_i[429]} {lookup_i[430]} {lookup_i[431]} {lookup_i[432]} {lookup_i[433]} {lookup_i[434]} {lookup_i[435]} {lookup_i[436]} {lookup_i[437]} {lookup_i[438]} {lookup_i[439]} {lookup_i[440]} {lookup_i[441]} {lookup_i[442]} {lookup_i[443]} {lookup_i[444]} {lookup_i[445]} {lookup_i[446]} {lookup_i[447]} {lookup_i[448]} {lookup_i[449]} {lookup_i[450]} {lookup_i[451]} {lookup_i[452]} {lookup_i[453]} {lookup_i[454]} {lookup_i[455]} {lookup_i[456]} {lookup_i[457]} {lookup_i[458]} {lookup_i[459]} {lookup_i[460]} {lookup_i[461]} {lookup_i[462]} {lookup_i[463]} {lookup_i[464]} {lookup_i[465]} {lookup_i[466]} {lookup_i[467]} {lookup_i[468]} {lookup_i[469]} {lookup_i[470]} {lookup_i[471]} {lookup_i[472]} {lookup_i[473]} {lookup_i[474]} {lookup_i[475]} {lookup_i[476]} {lookup_i[477]} {lookup_i[478]} {lookup_i[479]} {lookup_i[480]} {lookup_i[481]} {lookup_i[482]} {lookup_i[483]} {lookup_i[484]} {lookup_i[485]} {lookup_i[486]} {lookup_i[487]} {lookup_i[488]} {lookup_i[489]} {lookup_i[490]} {lookup_i[491]} {lookup_i[492]} {lookup_i[493]} {lookup_i[494]} {lookup_i[495]} {lookup_i[496]} {lookup_i[497]} {lookup_i[498]} {lookup_i[499]} {lookup_i[500]} {lookup_i[501]} {lookup_i[502]} {lookup_i[503]} {lookup_i[504]} {lookup_i[505]} {lookup_i[506]} {lookup_i[507]} {lookup_i[508]} {lookup_i[509]} {lookup_i[510]} {lookup_i[511]} {lookup_i[512]} {lookup_i[513]} {lookup_i[514]} {lookup_i[515]} {lookup_i[516]} {lookup_i[517]} {lookup_i[518]} {lookup_i[519]} {lookup_i[520]} {lookup_i[521]} {lookup_i[522]} {lookup_i[523]} {lookup_i[524]} {lookup_i[525]} {lookup_i[526]} {lookup_i[527]} {lookup_i[528]} {lookup_i[529]} {lookup_i[530]} {lookup_i[531]} {lookup_i[532]} {lookup_i[533]} {lookup_i[534]} {lookup_i[535]} {lookup_i[536]} {lookup_i[537]} {lookup_i[538]} {lookup_i[539]} {lookup_i[540]} {lookup_i[541]} {lookup_i[542]} {lookup_i[543]} {lookup_i[544]} {lookup_i[545]} lookup_valid_i}
   678.7 {write_valid_i}
-  878.6 {result_taken_i}
-  883.6 {commit_valid_i}
-  1008.2 {{commit_i[39]}}
-  1008.5 {{commit_i[52]} {commit_i[53]}}
-  1008.6 {{commit_i[27]} {commit_i[28]} {commit_i[29]} {commit_i[30]} {commit_i[31]} {commit_i[32]} {commit_i[33]} {commit_i[34]} {commit_i[35]} {commit_i[36]} {commit_i[37]} {commit_i[38]} {commit_i[40]} {commit_i[41]} {commit_i[42]} {commit_i[43]} {commit_i[44]} {commit_i[45]} {commit_i[46]} {commit_i[47]} {commit_i[48]}}
-  1008.8 {{commit_i[49]} {commit_i[50]} {commit_i[51]}}
-  1027.3 {{commit_i[0]} {commit_i[1]} {commit_i[2]} {commit_i[3]}}
-  1048.8 {{commit_i[12]}}
-  1049.1 {{commit_i[4]} {commit_i[5]} {commit_i[6]} {commit_i[7]} {commit_i[8]} {commit_i[9]} {commit_i[10]} {commit_i[11]} {commit_i[13]} {commit_i[14]} {commit_i[15]} {commit_i[16]} {commit_i[17]} {commit_i[18]} {commit_i[19]} {commit_i[20]} {commit_i[21]} {commit_i[22]} {commit_i[23]}}
-  1051.1 {{commit_i[25]} {commit_i[26]} {commit_i[56]} {commit_i[59]}}
-  1051.4 {{commit_i[24]} {commit_i[54]} {commit_i[55]} {commit_i[57]}}
-  1052.5 {{commit_i[58]}}
+  757.8 {{commit_i[58]}}
+  758.6 {{commit_i[12]} {commit_i[26]} {commit_i[39]} {commit_i[59]}}
+  758.8 {{commit_i[52]} {commit_i[53]} {commit_i[56]}}
+  758.9 {{commit_i[0]} {commit_i[1]} {commit_i[2]} {commit_i[3]} {commit_i[4]} {commit_i[5]} {commit_i[6]} {commit_i[7]} {commit_i[8]} {commit_i[9]} {commit_i[10]} {commit_i[11]} {commit_i[13]} {commit_i[14]} {commit_i[15]} {commit_i[16]} {commit_i[17]} {commit_i[27]} {commit_i[28]} {commit_i[29]} {commit_i[30]} {commit_i[31]} {commit_i[32]} {commit_i[33]} {commit_i[34]} {commit_i[35]} {commit_i[36]} {commit_i[37]} {commit_i[38]} {commit_i[40]} {commit_i[41]} {commit_i[42]} {commit_i[43]} {commit_i[44]} {commit_i[45]} {commit_i[46]} {commit_i[47]} {commit_i[48]}}
+  759.1 {{commit_i[49]} {commit_i[50]} {commit_i[51]} {commit_i[54]} {commit_i[55]} {commit_i[57]}}
+  760.5 {{commit_i[25]}}
+  760.7 {{commit_i[18]} {commit_i[19]} {commit_i[20]} {commit_i[21]} {commit_i[22]} {commit_i[23]} {commit_i[24]}}
+  899.2 {commit_valid_i}
+  914.9 {result_taken_i}
 }
 dict set ila_port_budgets ila_search_arbiter output {
   300.4 {{slot_write_o[7]}}
@@ -1091,12 +1064,14 @@ dict set ila_port_budgets ila_search_arbiter output {
   308.6 {{slot_lookup_o[304]}}
   315.8 {slot_commit_valid_o}
   388.2 {commit_inflight_o}
-  676.3 {commit_ready_o}
+  674.5 {commit_ready_o}
   1010.7 {lookup_ready_o}
   1019.8 {write_ready_o}
   1059.9 {lookup_accepted_o}
 }
 dict set ila_port_budgets ila_top output {
+  310.7 {{cpl_tdata_o[0]} {cpl_tdata_o[1]} {cpl_tdata_o[2]} {cpl_tdata_o[3]} {cpl_tdata_o[8]} {cpl_tdata_o[9]} {cpl_tdata_o[10]} {cpl_tdata_o[11]} {cpl_tdata_o[12]} {cpl_tdata_o[13]} {cpl_tdata_o[14]} {cpl_tdata_o[15]} {cpl_tdata_o[16]} {cpl_tdata_o[17]} {cpl_tdata_o[18]} {cpl_tdata_o[19]} {cpl_tdata_o[20]} {cpl_tdata_o[21]} {cpl_tdata_o[22]} {cpl_tdata_o[23]} {cpl_tdata_o[24]} {cpl_tdata_o[25]} {cpl_tdata_o[26]} {cpl_tdata_o[27]} {cpl_tdata_o[28]} {cpl_tdata_o[29]} {cpl_tdata_o[30]} {cpl_tdata_o[31]} {cpl_tdata_o[32]} {cpl_tdata_o[33]} {cpl_tdata_o[34]} {cpl_tdata_o[35]} {cpl_tdata_o[36]} {cpl_tdata_o[37]} {cpl_tdata_o[38]} {cpl_tdata_o[39]} {cpl_tdata_o[40]} {cpl_tdata_o[41]} {cpl_tdata_o[42]} {cpl_tdata_o[43]} {cpl_tdata_o[44]} {cpl_tdata_o[45]} {cpl_tdata_o[46]} {cpl_tdata_o[47]} {cpl_tdata_o[64]} {cpl_tdata_o[65]} {cpl_tdata_o[66]} {cpl_tdata_o[67]} {cpl_tdata_o[68]} {cpl_tdata_o[69]} {cpl_tdata_o[70]} {cpl_tdata_o[71]} {cpl_tdata_o[72]} {cpl_tdata_o[73]} {cpl_tdata_o[74]} {cpl_tdata_o[75]} {cpl_tdata_o[76]} {cpl_tdata_o[77]} {cpl_tdata_o[78]} {cpl_tdata_o[79]} {cpl_tdata_o[80]} {cpl_tdata_o[81]} {cpl_tdata_o[82]} {cpl_tdata_o[83]} {cpl_tdata_o[84]} {cpl_tdata_o[85]} {cpl_tdata_o[86]} {cpl_tdata_o[87]} {cpl_tdata_o[88]} {cpl_tdata_o[89]} {cpl_tdata_o[90]} {cpl_tdata_o[91]} {cpl_tdata_o[92]} {cpl_tdata_o[93]} {cpl_tdata_o[94]} {cpl_tdata_o[95]} {cpl_tdata_o[96]} {cpl_tdata_o[97]} {cpl_tdata_o[98]} {cpl_tdata_o[99]} {cpl_tdata_o[100]} {cpl_tdata_o[101]} {cpl_tdata_o[102]} {cpl_tdata_o[103]} {cpl_tdata_o[104]} {cpl_tdata_o[105]} {cpl_tdata_o[106]} {cpl_tdata_o[107]} {cpl_tdata_o[108]} {cpl_tdata_o[109]} {cpl_tdata_o[110]} {cpl_tdata_o[111]} {cpl_tdata_o[112]} {cpl_tdata_o[113]} {cpl_tdata_o[114]} {cpl_tdata_o[115]} {cpl_tdata_o[116]} {cpl_tdata_o[117]} {cpl_tdata_o[118]} {cpl_tdata_o[119]} {cpl_tdata_o[120]} {cpl_tdata_o[121]} {cpl_tdata_o[122]} {cpl_tdata_o[123]} {cpl_tdata_o[124]} {cpl_tdata_o[125]} {cpl_tdata_o[126]} {cpl_tdata_o[127]}}
+  311.6 {{cpl_tdata_o[4]} {cpl_tdata_o[5]} {cpl_tdata_o[6]} {cpl_tdata_o[7]} {cpl_tdata_o[48]} {cpl_tdata_o[49]} {cpl_tdata_o[50]} {cpl_tdata_o[51]} {cpl_tdata_o[52]} {cpl_tdata_o[53]} {cpl_tdata_o[54]} {cpl_tdata_o[55]} {cpl_tdata_o[56]} {cpl_tdata_o[57]} {cpl_tdata_o[58]} {cpl_tdata_o[59]} {cpl_tdata_o[60]} {cpl_tdata_o[61]} {cpl_tdata_o[62]} {cpl_tdata_o[63]}}
   327.8 {{axil_rdata_o[6]} {axil_rdata_o[30]}}
   331.2 {{axil_rdata_o[0]} {axil_rdata_o[9]} {axil_rdata_o[11]} {axil_rdata_o[16]} {axil_rdata_o[19]} {axil_rdata_o[24]} {axil_rdata_o[28]} {axil_rdata_o[29]}}
   333.7 {{axil_rdata_o[7]} {axil_rdata_o[13]} {axil_rdata_o[15]}}
@@ -1104,29 +1079,21 @@ dict set ila_port_budgets ila_top output {
   342.4 {{axil_rdata_o[1]} {axil_rdata_o[2]} {axil_rdata_o[3]} {axil_rdata_o[4]} {axil_rdata_o[5]} {axil_rdata_o[8]} {axil_rdata_o[10]} {axil_rdata_o[12]} {axil_rdata_o[14]} {axil_rdata_o[17]} {axil_rdata_o[18]} {axil_rdata_o[20]} {axil_rdata_o[21]} {axil_rdata_o[22]} {axil_rdata_o[23]} {axil_rdata_o[25]} {axil_rdata_o[26]} {axil_rdata_o[27]} {axil_rdata_o[31]}}
   347.0 {axil_bvalid_o}
   355.8 {axil_rvalid_o}
-  372.3 {cpl_tvalid_o}
-  438.4 {{cpl_tdata_o[11]} {cpl_tdata_o[12]} {cpl_tdata_o[13]} {cpl_tdata_o[37]} {cpl_tdata_o[39]} {cpl_tdata_o[102]} {cpl_tdata_o[103]} {cpl_tdata_o[104]}}
-  476.9 {{cpl_tdata_o[14]} {cpl_tdata_o[15]} {cpl_tdata_o[16]} {cpl_tdata_o[17]} {cpl_tdata_o[41]} {cpl_tdata_o[43]} {cpl_tdata_o[45]} {cpl_tdata_o[105]} {cpl_tdata_o[106]} {cpl_tdata_o[107]} {cpl_tdata_o[108]}}
-  485.3 {{cpl_tdata_o[1]} {cpl_tdata_o[2]} {cpl_tdata_o[3]} {cpl_tdata_o[8]} {cpl_tdata_o[9]}}
-  486.0 {{cpl_tdata_o[0]} {cpl_tdata_o[10]} {cpl_tdata_o[18]} {cpl_tdata_o[19]} {cpl_tdata_o[20]} {cpl_tdata_o[21]} {cpl_tdata_o[22]} {cpl_tdata_o[23]} {cpl_tdata_o[24]} {cpl_tdata_o[25]} {cpl_tdata_o[26]} {cpl_tdata_o[27]} {cpl_tdata_o[28]} {cpl_tdata_o[29]} {cpl_tdata_o[30]} {cpl_tdata_o[31]} {cpl_tdata_o[32]} {cpl_tdata_o[33]} {cpl_tdata_o[34]} {cpl_tdata_o[35]} {cpl_tdata_o[36]} {cpl_tdata_o[38]} {cpl_tdata_o[40]} {cpl_tdata_o[42]} {cpl_tdata_o[44]} {cpl_tdata_o[46]} {cpl_tdata_o[47]} {cpl_tdata_o[64]} {cpl_tdata_o[65]} {cpl_tdata_o[66]} {cpl_tdata_o[67]} {cpl_tdata_o[68]} {cpl_tdata_o[69]} {cpl_tdata_o[70]} {cpl_tdata_o[71]} {cpl_tdata_o[72]} {cpl_tdata_o[73]} {cpl_tdata_o[74]} {cpl_tdata_o[75]} {cpl_tdata_o[76]} {cpl_tdata_o[77]} {cpl_tdata_o[78]} {cpl_tdata_o[79]} {cpl_tdata_o[80]} {cpl_tdata_o[81]} {cpl_tdata_o[82]} {cpl_tdata_o[83]} {cpl_tdata_o[84]} {cpl_tdata_o[85]} {cpl_tdata_o[86]} {cpl_tdata_o[87]} {cpl_tdata_o[88]} {cpl_tdata_o[89]} {cpl_tdata_o[90]} {cpl_tdata_o[91]} {cpl_tdata_o[92]} {cpl_tdata_o[93]} {cpl_tdata_o[94]} {cpl_tdata_o[95]} {cpl_tdata_o[96]} {cpl_tdata_o[97]} {cpl_tdata_o[98]} {cpl_tdata_o[99]} {cpl_tdata_o[100]} {cpl_tdata_o[101]} {cpl_tdata_o[109]} {cpl_tdata_o[110]} {cpl_tdata_o[111]} {cpl_tdata_o[112]} {cpl_tdata_o[113]} {cpl_tdata_o[114]} {cpl_tdata_o[115]} {cpl_tdata_o[116]} {cpl_tdata_o[117]} {cpl_tdata_o[118]} {cpl_tdata_o[119]} {cpl_tdata_o[120]} {cpl_tdata_o[121]} {cpl_tdata_o[122]} {cpl_tdata_o[123]} {cpl_tdata_o[124]} {cpl_tdata_o[125]} {cpl_tdata_o[126]} {cpl_tdata_o[127]}}
-  487.9 {{cpl_tdata_o[4]} {cpl_tdata_o[5]} {cpl_tdata_o[6]} {cpl_tdata_o[7]}}
-  488.5 {{cpl_tdata_o[48]} {cpl_tdata_o[49]} {cpl_tdata_o[50]} {cpl_tdata_o[51]} {cpl_tdata_o[52]} {cpl_tdata_o[53]} {cpl_tdata_o[54]} {cpl_tdata_o[55]} {cpl_tdata_o[56]} {cpl_tdata_o[57]} {cpl_tdata_o[58]} {cpl_tdata_o[59]} {cpl_tdata_o[60]} {cpl_tdata_o[61]} {cpl_tdata_o[62]} {cpl_tdata_o[63]}}
+  388.8 {cpl_tvalid_o}
+  567.4 {{result_tdata_o[109]} {result_tdata_o[110]} {result_tdata_o[111]} {result_tdata_o[112]} {result_tdata_o[113]} {result_tdata_o[114]} {result_tdata_o[115]} {result_tdata_o[116]} {result_tdata_o[117]} {result_tdata_o[118]} {result_tdata_o[119]} {result_tdata_o[120]} {result_tdata_o[121]} {result_tdata_o[122]} {result_tdata_o[123]} {result_tdata_o[124]} {result_tdata_o[125]} {result_tdata_o[126]}}
+  588.6 {{result_tdata_o[96]} {result_tdata_o[97]} {result_tdata_o[98]} {result_tdata_o[99]} {result_tdata_o[100]} {result_tdata_o[101]} {result_tdata_o[102]} {result_tdata_o[103]} {result_tdata_o[104]} {result_tdata_o[105]} {result_tdata_o[106]} {result_tdata_o[107]}}
+  588.9 {{result_tdata_o[64]} {result_tdata_o[65]} {result_tdata_o[66]} {result_tdata_o[67]} {result_tdata_o[68]} {result_tdata_o[69]} {result_tdata_o[70]} {result_tdata_o[71]} {result_tdata_o[72]} {result_tdata_o[73]} {result_tdata_o[74]} {result_tdata_o[75]} {result_tdata_o[76]} {result_tdata_o[77]} {result_tdata_o[78]} {result_tdata_o[79]} {result_tdata_o[80]} {result_tdata_o[81]} {result_tdata_o[82]} {result_tdata_o[83]} {result_tdata_o[84]} {result_tdata_o[85]} {result_tdata_o[86]} {result_tdata_o[87]} {result_tdata_o[88]} {result_tdata_o[89]} {result_tdata_o[90]} {result_tdata_o[91]} {result_tdata_o[92]} {result_tdata_o[93]} {result_tdata_o[94]} {result_tdata_o[95]}}
+  589.1 {{result_tdata_o[0]} {result_tdata_o[1]} {result_tdata_o[2]} {result_tdata_o[3]} {result_tdata_o[4]} {result_tdata_o[5]} {result_tdata_o[6]} {result_tdata_o[7]} {result_tdata_o[8]} {result_tdata_o[9]} {result_tdata_o[10]} {result_tdata_o[11]} {result_tdata_o[12]} {result_tdata_o[13]} {result_tdata_o[14]} {result_tdata_o[15]} {result_tdata_o[16]} {result_tdata_o[17]} {result_tdata_o[18]} {result_tdata_o[19]} {result_tdata_o[20]} {result_tdata_o[21]} {result_tdata_o[22]} {result_tdata_o[23]} {result_tdata_o[24]} {result_tdata_o[25]} {result_tdata_o[26]} {result_tdata_o[27]} {result_tdata_o[28]} {result_tdata_o[29]} {result_tdata_o[30]} {result_tdata_o[31]} {result_tdata_o[32]} {result_tdata_o[33]} {result_tdata_o[34]} {result_tdata_o[35]} {result_tdata_o[36]} {result_tdata_o[37]} {result_tdata_o[38]} {result_tdata_o[39]} {result_tdata_o[40]} {result_tdata_o[41]} {result_tdata_o[42]} {result_tdata_o[43]} {result_tdata_o[44]} {result_tdata_o[45]} {result_tdata_o[46]} {result_tdata_o[47]} {result_tdata_o[48]} {result_tdata_o[49]} {result_tdata_o[50]} {result_tdata_o[51]} {result_tdata_o[52]} {result_tdata_o[53]} {result_tdata_o[54]} {result_tdata_o[55]} {result_tdata_o[56]} {result_tdata_o[57]} {result_tdata_o[58]} {result_tdata_o[59]} {result_tdata_o[60]} {result_tdata_o[61]} {result_tdata_o[62]} {result_tdata_o[63]} {result_tdata_o[108]}}
+  592.2 {{result_tdata_o[127]}}
   595.1 {axil_arready_o}
-  620.1 {result_tvalid_o}
-  627.0 {{result_tdata_o[109]} {result_tdata_o[110]} {result_tdata_o[113]} {result_tdata_o[114]} {result_tdata_o[116]} {result_tdata_o[117]} {result_tdata_o[121]} {result_tdata_o[123]}}
-  630.4 {{result_tdata_o[126]}}
-  634.5 {{result_tdata_o[99]} {result_tdata_o[100]} {result_tdata_o[102]} {result_tdata_o[103]} {result_tdata_o[104]} {result_tdata_o[105]} {result_tdata_o[106]} {result_tdata_o[107]}}
-  634.9 {{result_tdata_o[64]} {result_tdata_o[65]} {result_tdata_o[66]} {result_tdata_o[67]} {result_tdata_o[68]} {result_tdata_o[71]} {result_tdata_o[74]} {result_tdata_o[76]} {result_tdata_o[78]} {result_tdata_o[79]} {result_tdata_o[84]} {result_tdata_o[87]} {result_tdata_o[88]} {result_tdata_o[89]} {result_tdata_o[91]} {result_tdata_o[94]}}
-  635.0 {{result_tdata_o[0]} {result_tdata_o[1]} {result_tdata_o[2]} {result_tdata_o[3]} {result_tdata_o[4]} {result_tdata_o[5]} {result_tdata_o[6]} {result_tdata_o[7]} {result_tdata_o[8]} {result_tdata_o[9]} {result_tdata_o[10]} {result_tdata_o[11]} {result_tdata_o[12]} {result_tdata_o[13]} {result_tdata_o[14]} {result_tdata_o[15]} {result_tdata_o[16]} {result_tdata_o[17]} {result_tdata_o[18]} {result_tdata_o[19]} {result_tdata_o[20]} {result_tdata_o[21]} {result_tdata_o[22]} {result_tdata_o[23]} {result_tdata_o[24]} {result_tdata_o[25]} {result_tdata_o[26]} {result_tdata_o[27]} {result_tdata_o[28]} {result_tdata_o[29]} {result_tdata_o[30]} {result_tdata_o[31]} {result_tdata_o[32]} {result_tdata_o[33]} {result_tdata_o[34]} {result_tdata_o[35]} {result_tdata_o[36]} {result_tdata_o[37]} {result_tdata_o[38]} {result_tdata_o[39]} {result_tdata_o[40]} {result_tdata_o[41]} {result_tdata_o[42]} {result_tdata_o[43]} {result_tdata_o[44]} {result_tdata_o[45]} {result_tdata_o[46]} {result_tdata_o[47]} {result_tdata_o[48]} {result_tdata_o[49]} {result_tdata_o[56]} {result_tdata_o[57]} {result_tdata_o[58]} {result_tdata_o[59]}}
-  636.0 {{result_tdata_o[50]} {result_tdata_o[51]} {result_tdata_o[52]} {result_tdata_o[53]} {result_tdata_o[54]} {result_tdata_o[55]} {result_tdata_o[60]} {result_tdata_o[61]} {result_tdata_o[62]} {result_tdata_o[63]} {result_tdata_o[69]} {result_tdata_o[70]} {result_tdata_o[72]} {result_tdata_o[73]} {result_tdata_o[75]} {result_tdata_o[77]} {result_tdata_o[80]} {result_tdata_o[81]} {result_tdata_o[82]} {result_tdata_o[83]} {result_tdata_o[85]} {result_tdata_o[86]} {result_tdata_o[90]} {result_tdata_o[92]} {result_tdata_o[93]} {result_tdata_o[95]} {result_tdata_o[96]} {result_tdata_o[97]} {result_tdata_o[98]} {result_tdata_o[101]} {result_tdata_o[108]} {result_tdata_o[111]} {result_tdata_o[112]} {result_tdata_o[115]} {result_tdata_o[118]} {result_tdata_o[119]} {result_tdata_o[120]} {result_tdata_o[122]} {result_tdata_o[124]} {result_tdata_o[125]}}
-  638.2 {{result_tdata_o[127]}}
-  723.4 {cmd_tready_o}
+  635.9 {result_tvalid_o}
+  753.5 {cmd_tready_o}
   953.6 {axil_awready_o}
   1010.7 {lookup_tready_o}
   1021.9 {axil_wready_o}
 }
 dict set ila_port_budgets ila_update_engine_links input {
-  316.5 {delete_i}
+  322.3 {delete_i}
   326.0 {{rule_next_i[13]} {rule_prev_i[13]}}
   333.5 {{rule_prev_i[12]}}
   333.7 {{rule_next_i[12]}}
@@ -1144,10 +1111,10 @@ dict set ila_port_budgets ila_update_engine_links input {
   816.7 {{rule_i[5]}}
   816.9 {{rule_i[0]}}
   823.8 {{rule_i[11]}}
-  1373.2 {{read_rule_i[2]} {read_rule_i[3]}}
-  1377.0 {{read_rule_i[0]} {read_rule_i[1]}}
-  1419.9 {{read_rule_i[4]} {read_rule_i[6]} {read_rule_i[8]}}
-  1423.8 {{read_rule_i[5]} {read_rule_i[7]} {read_rule_i[9]} {read_rule_i[10]}}
+  1373.2 {{read_rule_i[1]} {read_rule_i[3]}}
+  1377.0 {{read_rule_i[0]} {read_rule_i[2]}}
+  1419.9 {{read_rule_i[4]} {read_rule_i[6]} {read_rule_i[9]}}
+  1423.8 {{read_rule_i[5]} {read_rule_i[7]} {read_rule_i[8]} {read_rule_i[10]}}
   1427.3 {{read_rule_i[12]}}
   1427.5 {{read_rule_i[11]}}
   1494.5 {read_i}
@@ -1177,51 +1144,52 @@ dict set ila_port_budgets ila_update_engine_map input {
   345.7 {{set_i[8]} {set_i[21]}}
   353.7 {{set_i[4]} {set_i[17]}}
   355.2 {{set_i[5]} {set_i[18]}}
-  361.7 {{clr_i[26]}}
+  366.1 {{clr_i[26]}}
   376.9 {{set_i[26]}}
-  393.3 {{clr_i[1]} {clr_i[14]}}
-  396.0 {{clr_i[5]} {clr_i[18]}}
-  397.0 {{clr_i[9]} {clr_i[22]}}
-  399.8 {{clr_i[11]} {clr_i[24]}}
-  399.9 {{clr_i[0]} {clr_i[13]}}
-  402.7 {{clr_i[7]} {clr_i[20]}}
-  405.4 {{clr_i[4]} {clr_i[17]}}
-  405.7 {{clr_i[12]} {clr_i[25]}}
-  406.1 {{clr_i[3]} {clr_i[16]}}
-  408.5 {{clr_i[2]} {clr_i[15]}}
-  412.8 {{clr_i[8]} {clr_i[21]}}
-  413.6 {{clr_i[6]} {clr_i[19]}}
-  415.6 {{clr_i[10]} {clr_i[23]}}
-  529.0 {{first_bank_i[0]}}
-  529.5 {{first_bank_i[1]}}
-  530.5 {{first_bank_i[2]}}
-  534.3 {{last_bank_i[2]}}
-  536.3 {{last_bank_i[0]}}
-  536.5 {{last_bank_i[1]}}
+  396.7 {{clr_i[7]} {clr_i[20]}}
+  397.9 {{clr_i[1]} {clr_i[5]} {clr_i[14]} {clr_i[18]}}
+  401.2 {{clr_i[11]} {clr_i[24]}}
+  401.3 {{clr_i[9]} {clr_i[22]}}
+  406.6 {{clr_i[4]} {clr_i[17]}}
+  407.5 {{clr_i[6]} {clr_i[19]}}
+  409.8 {{clr_i[0]} {clr_i[13]}}
+  409.9 {{clr_i[2]} {clr_i[15]}}
+  410.2 {{clr_i[12]} {clr_i[25]}}
+  410.6 {{clr_i[8]} {clr_i[21]}}
+  417.4 {{clr_i[3]} {clr_i[16]}}
+  424.7 {{clr_i[10]} {clr_i[23]}}
+  529.2 {{first_bank_i[0]}}
+  529.7 {{first_bank_i[1]}}
+  530.7 {{first_bank_i[2]}}
+  534.5 {{last_bank_i[2]}}
+  536.4 {{last_bank_i[1]}}
+  536.5 {{last_bank_i[0]}}
   612.7 {update_i}
-  823.7 {search_up_i}
-  901.7 {{search_from_i[1]}}
-  908.3 {search_i}
-  937.5 {{search_from_i[0]}}
-  947.2 {{search_from_i[5]} {search_from_i[10]}}
-  947.6 {{search_from_i[2]}}
-  949.6 {{search_from_i[8]}}
-  954.5 {{search_from_i[3]}}
-  958.5 {{search_from_i[7]}}
-  958.9 {{search_from_i[9]}}
-  959.0 {{search_from_i[4]}}
-  960.6 {{search_from_i[11]} {search_from_i[12]}}
-  967.9 {{search_from_i[6]}}
+  813.8 {search_up_i}
+  851.5 {search_i}
+  907.2 {{search_from_i[10]}}
+  920.4 {{search_from_i[8]}}
+  920.8 {{search_from_i[2]}}
+  923.0 {{search_from_i[0]}}
+  935.1 {{search_from_i[4]}}
+  944.9 {{search_from_i[11]}}
+  951.6 {{search_from_i[12]}}
+  956.3 {{search_from_i[9]}}
+  961.6 {{search_from_i[6]}}
+  962.7 {{search_from_i[7]}}
+  963.6 {{search_from_i[5]}}
+  963.7 {{search_from_i[1]}}
+  965.3 {{search_from_i[3]}}
 }
 dict set ila_port_budgets ila_update_engine_map output {
   293.3 {search_done_o}
-  310.7 {{search_index_o[2]} {search_index_o[4]} {search_index_o[6]} {search_index_o[8]}}
-  317.3 {search_found_o}
-  317.6 {{search_index_o[11]}}
-  317.8 {{search_index_o[5]} {search_index_o[7]} {search_index_o[9]} {search_index_o[12]}}
-  318.1 {{search_index_o[10]}}
-  324.5 {{search_index_o[3]}}
-  332.2 {{search_index_o[0]} {search_index_o[1]}}
+  310.7 {{search_index_o[4]} {search_index_o[6]} {search_index_o[9]}}
+  313.7 {search_found_o}
+  317.5 {{search_index_o[2]} {search_index_o[5]}}
+  317.6 {{search_index_o[7]} {search_index_o[8]} {search_index_o[11]} {search_index_o[12]}}
+  317.8 {{search_index_o[10]}}
+  324.5 {{search_index_o[1]} {search_index_o[3]}}
+  331.9 {{search_index_o[0]}}
   417.1 {{bank_any_o[0]}}
   418.5 {{bank_any_o[7]}}
   419.8 {{bank_any_o[4]}}
@@ -1234,124 +1202,112 @@ dict set ila_port_budgets ila_update_engine_map output {
 dict set ila_port_budgets ila_update_engine_order input {
   44.0 {{order_i[10]} {order_i[11]} {order_i[12]} {order_i[13]} {order_i[14]} {order_i[15]} {order_i[29]} {order_i[30]} {order_i[31]} {order_i[48]} {order_i[49]} {order_i[50]} {order_i[51]} {order_i[52]} {order_i[53]} {order_i[54]} {order_i[55]} {order_i[56]} {order_i[57]} {order_i[58]} {order_i[59]} {order_i[60]} {order_i[61]} {order_i[62]} {order_i[63]} {order_i[88]} {order_i[89]} {order_i[90]} {order_i[91]} {order_i[92]} {order_i[93]} {order_i[94]} {order_i[95]} {order_i[96]} {order_i[97]} {order_i[98]} {order_i[99]} {order_i[100]} {order_i[101]} {order_i[102]} {order_i[103]} {order_i[104]} {order_i[105]} {order_i[106]} {order_i[107]} {order_i[108]} {order_i[109]} {order_i[110]} {order_i[111]} {order_i[112]} {order_i[113]} {order_i[114]} {order_i[115]} {order_i[116]} {order_i[117]} {order_i[118]} {order_i[119]} {order_i[120]} {order_i[121]} {order_i[122]} {order_i[123]} {order_i[124]} {order_i[125]} {order_i[126]} {order_i[127]}}
   339.8 {rst_ni}
-  376.6 {{moves_i[0]} {moves_i[1]} {moves_i[2]} {moves_i[3]} {moves_i[4]} {moves_i[15]}}
-  393.4 {cpl_ready_i}
-  413.2 {{order_i[128]} {order_i[129]} {order_i[130]} {order_i[131]} {order_i[132]} {order_i[133]} {order_i[134]} {order_i[135]} {order_i[136]}}
-  415.1 {{order_i[162]}}
-  426.5 {{moves_i[5]} {moves_i[6]} {moves_i[7]} {moves_i[8]} {moves_i[9]} {moves_i[10]} {moves_i[11]} {moves_i[12]} {moves_i[13]} {moves_i[14]}}
-  465.0 {{order_i[137]} {order_i[138]} {order_i[139]} {order_i[140]} {order_i[141]} {order_i[142]} {order_i[143]} {order_i[144]} {order_i[145]} {order_i[146]}}
-  479.6 {{order_i[161]}}
-  482.2 {{order_i[147]} {order_i[148]} {order_i[149]} {order_i[150]} {order_i[151]} {order_i[152]} {order_i[153]} {order_i[154]}}
-  676.3 {commit_ready_i}
-  718.8 {push_i}
-  729.9 {{order_i[32]} {order_i[34]} {order_i[35]}}
-  730.0 {{order_i[33]}}
-  754.6 {{order_i[5]}}
-  776.9 {{order_i[4]} {order_i[6]} {order_i[7]}}
-  778.3 {{order_i[36]} {order_i[37]} {order_i[38]} {order_i[39]} {order_i[40]} {order_i[41]} {order_i[42]} {order_i[43]} {order_i[44]} {order_i[45]}}
-  784.7 {{order_i[68]} {order_i[69]} {order_i[70]} {order_i[71]} {order_i[72]} {order_i[73]} {order_i[74]} {order_i[75]} {order_i[76]} {order_i[77]} {order_i[78]} {order_i[79]} {order_i[80]} {order_i[81]} {order_i[82]} {order_i[83]} {order_i[84]} {order_i[85]} {order_i[86]} {order_i[87]}}
-  785.3 {{order_i[46]} {order_i[47]} {order_i[64]} {order_i[65]} {order_i[66]} {order_i[67]}}
-  820.6 {{order_i[0]} {order_i[1]} {order_i[2]} {order_i[3]} {order_i[8]}}
-  865.2 {{order_i[9]} {order_i[16]} {order_i[17]} {order_i[19]} {order_i[21]} {order_i[25]} {order_i[26]} {order_i[27]} {order_i[28]} {order_i[155]} {order_i[156]} {order_i[157]}}
-  865.3 {{order_i[18]} {order_i[20]} {order_i[22]} {order_i[23]} {order_i[24]}}
-  865.4 {{order_i[158]} {order_i[159]} {order_i[160]}}
-  927.3 {insert_commit_i}
+  376.4 {{moves_i[0]} {moves_i[1]} {moves_i[2]} {moves_i[3]} {moves_i[4]} {moves_i[15]}}
+  413.8 {{order_i[128]} {order_i[129]} {order_i[130]} {order_i[131]} {order_i[132]} {order_i[133]} {order_i[134]} {order_i[135]} {order_i[136]}}
+  426.3 {{moves_i[5]} {moves_i[6]} {moves_i[7]} {moves_i[8]} {moves_i[9]} {moves_i[10]} {moves_i[11]} {moves_i[12]} {moves_i[13]} {moves_i[14]}}
+  426.8 {{order_i[162]}}
+  465.5 {{order_i[137]} {order_i[138]} {order_i[139]} {order_i[140]} {order_i[141]} {order_i[142]} {order_i[143]} {order_i[144]} {order_i[145]} {order_i[146]}}
+  471.5 {cpl_ready_i}
+  480.1 {{order_i[161]}}
+  482.7 {{order_i[147]} {order_i[148]} {order_i[149]} {order_i[150]} {order_i[151]} {order_i[152]} {order_i[153]} {order_i[154]}}
+  674.5 {commit_ready_i}
+  743.6 {push_i}
+  754.6 {{order_i[32]} {order_i[33]} {order_i[34]} {order_i[35]} {order_i[36]}}
+  770.5 {{order_i[5]}}
+  780.6 {{order_i[4]} {order_i[6]} {order_i[7]}}
+  801.1 {{order_i[46]} {order_i[47]} {order_i[64]} {order_i[65]} {order_i[66]} {order_i[67]} {order_i[68]} {order_i[69]} {order_i[70]} {order_i[71]} {order_i[72]} {order_i[73]} {order_i[74]} {order_i[75]} {order_i[76]} {order_i[77]} {order_i[78]} {order_i[79]} {order_i[80]} {order_i[81]} {order_i[82]} {order_i[83]} {order_i[84]} {order_i[85]} {order_i[86]} {order_i[87]}}
+  805.4 {{order_i[37]} {order_i[38]} {order_i[39]} {order_i[40]} {order_i[41]} {order_i[42]} {order_i[43]} {order_i[44]} {order_i[45]}}
+  842.6 {{order_i[0]} {order_i[1]} {order_i[2]} {order_i[3]} {order_i[8]}}
+  887.2 {{order_i[9]} {order_i[155]} {order_i[156]} {order_i[157]}}
+  887.3 {{order_i[16]} {order_i[17]} {order_i[18]} {order_i[19]} {order_i[20]} {order_i[21]} {order_i[22]} {order_i[23]} {order_i[24]} {order_i[25]} {order_i[27]}}
+  887.4 {{order_i[26]} {order_i[28]} {order_i[158]} {order_i[159]} {order_i[160]}}
+  920.4 {insert_commit_i}
 }
 dict set ila_port_budgets ila_update_engine_order output {
   44.0 {{commit_o[27]} {commit_o[28]} {commit_o[29]} {commit_o[30]} {commit_o[31]} {commit_o[32]} {commit_o[33]} {commit_o[34]} {commit_o[35]} {commit_o[36]} {commit_o[37]} {commit_o[38]} {commit_o[39]} {commit_o[40]} {commit_o[41]} {commit_o[42]} {commit_o[43]} {commit_o[44]} {commit_o[45]} {commit_o[46]} {commit_o[47]} {commit_o[48]} {commit_o[49]} {commit_o[50]} {commit_o[51]} {commit_o[52]} {commit_o[53]}}
-  304.7 {{occupied_o[13]}}
-  323.7 {{occupied_o[1]}}
-  325.0 {{occupied_o[11]}}
-  326.9 {{occupied_o[2]}}
-  329.5 {{occupied_o[10]}}
-  329.8 {{occupied_o[6]}}
-  337.0 {{occupied_o[7]}}
-  341.9 {{occupied_o[0]}}
-  343.3 {{occupied_o[12]}}
-  346.7 {{occupied_o[4]}}
-  349.2 {{occupied_o[5]}}
-  358.6 {{occupied_o[3]}}
-  368.1 {{occupied_o[9]}}
-  370.9 {cpl_valid_o}
-  372.0 {room_o}
-  373.5 {{occupied_o[8]}}
-  376.7 {cpl_room_o}
-  416.2 {{cpl_o[0]} {cpl_o[1]} {cpl_o[2]} {cpl_o[3]} {cpl_o[4]} {cpl_o[5]} {cpl_o[6]} {cpl_o[127]}}
-  449.5 {{cpl_o[7]} {cpl_o[8]} {cpl_o[9]} {cpl_o[10]} {cpl_o[11]} {cpl_o[12]} {cpl_o[13]} {cpl_o[14]} {cpl_o[15]} {cpl_o[16]} {cpl_o[17]}}
-  463.1 {{cpl_o[118]} {cpl_o[119]} {cpl_o[120]} {cpl_o[121]} {cpl_o[122]} {cpl_o[123]} {cpl_o[124]} {cpl_o[125]} {cpl_o[126]}}
-  463.8 {{cpl_o[18]} {cpl_o[19]} {cpl_o[20]} {cpl_o[21]} {cpl_o[22]} {cpl_o[23]} {cpl_o[24]} {cpl_o[25]} {cpl_o[26]} {cpl_o[27]} {cpl_o[28]} {cpl_o[29]} {cpl_o[30]} {cpl_o[31]} {cpl_o[32]} {cpl_o[33]} {cpl_o[34]} {cpl_o[35]} {cpl_o[36]} {cpl_o[37]} {cpl_o[38]} {cpl_o[39]} {cpl_o[40]} {cpl_o[41]} {cpl_o[42]} {cpl_o[43]} {cpl_o[44]} {cpl_o[45]} {cpl_o[46]} {cpl_o[47]} {cpl_o[48]} {cpl_o[49]} {cpl_o[50]} {cpl_o[51]} {cpl_o[52]} {cpl_o[53]} {cpl_o[54]} {cpl_o[55]} {cpl_o[56]} {cpl_o[57]} {cpl_o[58]} {cpl_o[59]} {cpl_o[60]} {cpl_o[61]} {cpl_o[62]} {cpl_o[63]} {cpl_o[64]} {cpl_o[65]} {cpl_o[66]} {cpl_o[67]} {cpl_o[68]} {cpl_o[69]} {cpl_o[70]} {cpl_o[71]} {cpl_o[72]} {cpl_o[73]} {cpl_o[74]} {cpl_o[75]} {cpl_o[76]} {cpl_o[77]} {cpl_o[78]} {cpl_o[79]} {cpl_o[80]} {cpl_o[81]} {cpl_o[82]} {cpl_o[83]} {cpl_o[84]} {cpl_o[85]} {cpl_o[86]} {cpl_o[87]} {cpl_o[88]} {cpl_o[89]} {cpl_o[90]} {cpl_o[91]} {cpl_o[92]} {cpl_o[93]} {cpl_o[94]} {cpl_o[95]} {cpl_o[96]} {cpl_o[97]} {cpl_o[98]} {cpl_o[99]} {cpl_o[100]} {cpl_o[101]} {cpl_o[102]} {cpl_o[103]} {cpl_o[104]} {cpl_o[105]} {cpl_o[106]} {cpl_o[107]} {cpl_o[108]} {cpl_o[109]} {cpl_o[110]} {cpl_o[111]} {cpl_o[112]} {cpl_o[113]} {cpl_o[114]} {cpl_o[115]} {cpl_o[116]} {cpl_o[117]}}
-  613.8 {commit_valid_o}
-  682.7 {head_insert_o}
-  798.4 {{commit_o[0]} {commit_o[1]} {commit_o[2]} {commit_o[3]}}
-  820.2 {{commit_o[4]} {commit_o[5]} {commit_o[6]} {commit_o[7]} {commit_o[8]} {commit_o[9]} {commit_o[10]} {commit_o[11]} {commit_o[12]} {commit_o[13]} {commit_o[14]} {commit_o[15]} {commit_o[16]} {commit_o[17]} {commit_o[18]} {commit_o[19]} {commit_o[20]} {commit_o[21]} {commit_o[22]} {commit_o[23]}}
-  822.5 {{commit_o[24]} {commit_o[25]} {commit_o[26]} {commit_o[54]} {commit_o[55]} {commit_o[56]} {commit_o[57]} {commit_o[58]} {commit_o[59]}}
+  301.6 {{cpl_o[0]} {cpl_o[1]} {cpl_o[2]} {cpl_o[3]} {cpl_o[4]} {cpl_o[5]} {cpl_o[6]} {cpl_o[7]} {cpl_o[8]} {cpl_o[9]} {cpl_o[10]} {cpl_o[11]} {cpl_o[12]} {cpl_o[13]} {cpl_o[14]} {cpl_o[15]} {cpl_o[16]} {cpl_o[17]} {cpl_o[18]} {cpl_o[19]} {cpl_o[20]} {cpl_o[21]} {cpl_o[22]} {cpl_o[23]} {cpl_o[24]} {cpl_o[25]} {cpl_o[26]} {cpl_o[27]} {cpl_o[28]} {cpl_o[29]} {cpl_o[30]} {cpl_o[31]} {cpl_o[32]} {cpl_o[33]} {cpl_o[34]} {cpl_o[35]} {cpl_o[36]} {cpl_o[37]} {cpl_o[38]} {cpl_o[39]} {cpl_o[40]} {cpl_o[41]} {cpl_o[42]} {cpl_o[43]} {cpl_o[44]} {cpl_o[45]} {cpl_o[46]} {cpl_o[47]} {cpl_o[48]} {cpl_o[49]} {cpl_o[50]} {cpl_o[51]} {cpl_o[52]} {cpl_o[53]} {cpl_o[54]} {cpl_o[55]} {cpl_o[56]} {cpl_o[57]} {cpl_o[58]} {cpl_o[59]} {cpl_o[60]} {cpl_o[61]} {cpl_o[62]} {cpl_o[63]} {cpl_o[64]} {cpl_o[65]} {cpl_o[66]} {cpl_o[67]} {cpl_o[68]} {cpl_o[69]} {cpl_o[70]} {cpl_o[71]} {cpl_o[72]} {cpl_o[73]} {cpl_o[74]} {cpl_o[75]} {cpl_o[76]} {cpl_o[77]} {cpl_o[78]} {cpl_o[79]} {cpl_o[80]} {cpl_o[81]} {cpl_o[82]} {cpl_o[83]} {cpl_o[84]} {cpl_o[85]} {cpl_o[86]} {cpl_o[87]} {cpl_o[88]} {cpl_o[89]} {cpl_o[90]} {cpl_o[91]} {cpl_o[92]} {cpl_o[93]} {cpl_o[94]} {cpl_o[95]} {cpl_o[96]} {cpl_o[97]} {cpl_o[98]} {cpl_o[99]} {cpl_o[100]} {cpl_o[101]} {cpl_o[102]} {cpl_o[103]} {cpl_o[104]} {cpl_o[105]} {cpl_o[106]} {cpl_o[107]} {cpl_o[108]} {cpl_o[109]} {cpl_o[110]} {cpl_o[111]} {cpl_o[112]} {cpl_o[113]} {cpl_o[114]} {cpl_o[115]} {cpl_o[116]} {cpl_o[117]} {cpl_o[118]} {cpl_o[119]} {cpl_o[120]} {cpl_o[121]} {cpl_o[122]} {cpl_o[123]} {cpl_o[124]} {cpl_o[125]} {cpl_o[126]} {cpl_o[127]}}
+  320.8 {{occupied_o[3]}}
+  325.8 {{commit_o[58]}}
+  325.9 {{commit_o[0]} {commit_o[1]} {commit_o[2]} {commit_o[3]} {commit_o[4]} {commit_o[5]} {commit_o[6]} {commit_o[7]} {commit_o[8]} {commit_o[9]} {commit_o[10]} {commit_o[11]} {commit_o[12]} {commit_o[13]} {commit_o[14]} {commit_o[15]} {commit_o[16]} {commit_o[17]} {commit_o[18]} {commit_o[19]} {commit_o[20]} {commit_o[21]} {commit_o[22]} {commit_o[23]} {commit_o[24]} {commit_o[25]} {commit_o[26]} {commit_o[54]} {commit_o[55]} {commit_o[56]} {commit_o[57]} {commit_o[59]}}
+  332.2 {{occupied_o[13]}}
+  333.0 {{occupied_o[4]}}
+  336.0 {{occupied_o[9]}}
+  337.7 {{occupied_o[0]}}
+  338.3 {{occupied_o[7]}}
+  339.4 {{occupied_o[5]}}
+  339.9 {{occupied_o[10]}}
+  341.5 {{occupied_o[11]}}
+  343.2 {{occupied_o[2]}}
+  355.1 {{occupied_o[6]}}
+  356.7 {{occupied_o[12]}}
+  357.8 {{occupied_o[1]}}
+  360.2 {{occupied_o[8]}}
+  366.8 {cpl_valid_o}
+  388.1 {room_o}
+  389.6 {cpl_room_o}
+  446.7 {head_insert_o}
+  470.2 {commit_valid_o}
 }
 dict set ila_port_budgets ila_update_engine_plan_stage input {
   293.3 {search_done_i}
-  293.7 {{region_free_i[0]}}
-  296.2 {{region_free_i[8]}}
-  296.3 {{region_free_i[9]}}
-  296.7 {{region_free_i[6]}}
-  297.1 {{region_free_i[1]}}
-  297.3 {{region_free_i[2]}}
-  297.8 {{region_free_i[3]} {region_free_i[4]} {region_free_i[5]}}
-  300.4 {{hdr_i[46]} {hdr_i[47]} {hdr_i[48]} {hdr_i[49]} {hdr_i[50]} {hdr_i[51]} {hdr_i[52]} {hdr_i[53]} {hdr_i[54]} {hdr_i[55]} {hdr_i[56]} {hdr_i[57]} {hdr_i[58]} {hdr_i[59]} {hdr_i[60]} {hdr_i[61]} {hdr_i[62]} {hdr_i[63]} {hdr_i[64]} {hdr_i[65]} {hdr_i[66]} {hdr_i[67]} {hdr_i[68]} {hdr_i[69]} {hdr_i[70]} {hdr_i[71]} {hdr_i[72]} {hdr_i[73]} {hdr_i[74]} {hdr_i[75]} {hdr_i[76]} {hdr_i[77]} {hdr_i[78]} {hdr_i[79]} {hdr_i[80]} {hdr_i[81]} {hdr_i[82]} {hdr_i[83]} {hdr_i[84]} {hdr_i[85]} {hdr_i[86]} {hdr_i[87]} {hdr_i[88]} {hdr_i[89]} {hdr_i[90]} {hdr_i[91]} {hdr_i[92]} {hdr_i[93]} {hdr_i[94]} {hdr_i[95]} {hdr_i[96]} {hdr_i[97]} {hdr_i[98]} {hdr_i[99]} {hdr_i[100]} {hdr_i[101]} {hdr_i[102]} {hdr_i[103]} {hdr_i[104]} {hdr_i[105]} {hdr_i[106]} {hdr_i[107]} {hdr_i[108]} {hdr_i[109]} {hdr_i[133]} {hdr_i[134]}}
-  300.6 {{hdr_i[135]} {hdr_i[136]}}
-  300.7 {{region_free_i[10]}}
+  296.5 {region_full_i}
+  300.6 {{hdr_i[46]} {hdr_i[47]} {hdr_i[48]} {hdr_i[49]} {hdr_i[50]} {hdr_i[51]} {hdr_i[52]} {hdr_i[53]} {hdr_i[54]} {hdr_i[55]} {hdr_i[56]} {hdr_i[57]} {hdr_i[58]} {hdr_i[59]} {hdr_i[60]} {hdr_i[61]} {hdr_i[62]} {hdr_i[63]} {hdr_i[64]} {hdr_i[65]} {hdr_i[66]} {hdr_i[67]} {hdr_i[68]} {hdr_i[69]} {hdr_i[70]} {hdr_i[71]} {hdr_i[72]} {hdr_i[73]} {hdr_i[74]} {hdr_i[75]} {hdr_i[76]} {hdr_i[77]} {hdr_i[78]} {hdr_i[79]} {hdr_i[80]} {hdr_i[81]} {hdr_i[82]} {hdr_i[83]} {hdr_i[84]} {hdr_i[85]} {hdr_i[86]} {hdr_i[87]} {hdr_i[88]} {hdr_i[89]} {hdr_i[90]} {hdr_i[91]} {hdr_i[92]} {hdr_i[93]} {hdr_i[94]} {hdr_i[95]} {hdr_i[96]} {hdr_i[97]} {hdr_i[98]} {hdr_i[99]} {hdr_i[100]} {hdr_i[101]} {hdr_i[102]} {hdr_i[103]} {hdr_i[104]} {hdr_i[105]} {hdr_i[106]} {hdr_i[107]} {hdr_i[108]} {hdr_i[109]} {hdr_i[133]} {hdr_i[134]} {hdr_i[135]} {hdr_i[136]}}
   300.8 {book_done_i}
-  301.2 {{hdr_i[6]} {hdr_i[7]} {hdr_i[8]} {hdr_i[9]} {hdr_i[10]} {hdr_i[11]} {hdr_i[12]} {hdr_i[13]} {hdr_i[14]} {hdr_i[15]} {hdr_i[16]} {hdr_i[17]} {hdr_i[18]} {hdr_i[19]} {hdr_i[20]} {hdr_i[21]} {hdr_i[22]} {hdr_i[23]} {hdr_i[24]} {hdr_i[25]} {hdr_i[26]} {hdr_i[27]} {hdr_i[28]} {hdr_i[29]} {hdr_i[44]} {hdr_i[45]}}
-  301.5 {{hdr_i[30]} {hdr_i[31]} {hdr_i[32]} {hdr_i[33]} {hdr_i[34]} {hdr_i[35]} {hdr_i[36]} {hdr_i[37]} {hdr_i[38]} {hdr_i[39]} {hdr_i[40]} {hdr_i[41]} {hdr_i[42]} {hdr_i[43]} {hdr_i[125]} {hdr_i[127]}}
-  301.6 {{hdr_i[110]} {hdr_i[111]} {hdr_i[113]} {hdr_i[115]} {hdr_i[117]} {hdr_i[119]} {hdr_i[120]} {hdr_i[123]} {hdr_i[124]} {hdr_i[128]} {hdr_i[129]} {hdr_i[130]} {hdr_i[131]} {hdr_i[132]}}
-  301.7 {{hdr_i[126]} {region_free_i[7]}}
-  302.6 {{hdr_i[112]} {hdr_i[116]} {hdr_i[118]}}
-  302.7 {{hdr_i[114]} {hdr_i[121]} {hdr_i[122]}}
-  302.9 {{hdr_i[3]} {hdr_i[4]}}
-  303.0 {{hdr_i[5]}}
-  304.3 {{region_free_i[13]}}
-  304.6 {{region_free_i[11]} {region_free_i[12]}}
-  306.7 {{hdr_i[2]}}
-  308.2 {{hdr_i[0]}}
-  308.4 {{hdr_i[1]}}
-  310.7 {{search_index_i[2]} {search_index_i[4]} {search_index_i[6]} {search_index_i[8]}}
-  317.3 {search_found_i}
-  317.6 {{search_index_i[11]}}
-  317.8 {{search_index_i[5]} {search_index_i[7]} {search_index_i[9]} {search_index_i[12]}}
-  318.1 {{search_index_i[10]}}
-  324.5 {{search_index_i[3]}}
-  332.2 {{search_index_i[0]} {search_index_i[1]}}
+  301.4 {{hdr_i[6]} {hdr_i[7]} {hdr_i[8]} {hdr_i[9]} {hdr_i[10]} {hdr_i[11]} {hdr_i[12]} {hdr_i[13]} {hdr_i[14]} {hdr_i[15]} {hdr_i[16]} {hdr_i[17]} {hdr_i[18]} {hdr_i[19]} {hdr_i[20]} {hdr_i[21]} {hdr_i[22]} {hdr_i[23]} {hdr_i[24]} {hdr_i[25]} {hdr_i[26]} {hdr_i[27]} {hdr_i[28]} {hdr_i[29]} {hdr_i[44]} {hdr_i[45]}}
+  301.5 {{hdr_i[125]} {hdr_i[127]}}
+  301.6 {{hdr_i[110]} {hdr_i[111]} {hdr_i[112]} {hdr_i[114]} {hdr_i[115]} {hdr_i[116]} {hdr_i[118]} {hdr_i[120]} {hdr_i[128]}}
+  301.7 {{hdr_i[30]} {hdr_i[31]} {hdr_i[32]} {hdr_i[33]} {hdr_i[34]} {hdr_i[35]} {hdr_i[36]} {hdr_i[37]} {hdr_i[38]} {hdr_i[39]} {hdr_i[40]} {hdr_i[41]} {hdr_i[42]} {hdr_i[43]} {hdr_i[126]}}
+  301.8 {{hdr_i[123]} {hdr_i[124]} {hdr_i[129]} {hdr_i[130]} {hdr_i[131]} {hdr_i[132]}}
+  302.6 {{hdr_i[121]} {hdr_i[122]}}
+  302.7 {{hdr_i[113]} {hdr_i[117]} {hdr_i[119]}}
+  303.1 {{hdr_i[3]} {hdr_i[4]}}
+  303.2 {{hdr_i[5]}}
+  306.9 {{hdr_i[2]}}
+  308.3 {{hdr_i[0]} {hdr_i[1]}}
+  310.7 {{search_index_i[4]} {search_index_i[6]} {search_index_i[9]}}
+  313.7 {search_found_i}
+  317.5 {{search_index_i[2]} {search_index_i[5]}}
+  317.6 {{search_index_i[7]} {search_index_i[8]} {search_index_i[11]} {search_index_i[12]}}
+  317.8 {{search_index_i[10]}}
+  324.5 {{search_index_i[1]} {search_index_i[3]}}
+  331.9 {{search_index_i[0]}}
   339.8 {rst_ni}
   341.5 {region_free_valid_i}
   354.4 {hdr_valid_i}
-  372.0 {order_room_i}
+  388.1 {order_room_i}
   497.2 {links_busy_i}
-  532.8 {{rule_rdata_i[15]} {rule_rdata_i[19]} {rule_rdata_i[22]}}
-  536.5 {{rule_rdata_i[14]}}
+  530.2 {{rule_rdata_i[25]}}
+  530.7 {{rule_rdata_i[14]}}
+  532.8 {{rule_rdata_i[15]}}
+  533.6 {{rule_rdata_i[20]}}
+  537.1 {{rule_rdata_i[24]}}
+  537.3 {{rule_rdata_i[19]}}
   539.9 {{next_link_i[13]}}
+  540.3 {{rule_rdata_i[18]}}
+  540.5 {{rule_rdata_i[0]}}
+  540.8 {{rule_rdata_i[17]}}
   542.3 {{prev_link_i[13]}}
-  545.9 {{rule_rdata_i[13]}}
+  542.8 {{rule_rdata_i[13]}}
   546.1 {{next_link_i[0]} {next_link_i[1]} {prev_link_i[0]} {prev_link_i[1]}}
-  546.4 {{rule_rdata_i[0]}}
   546.7 {{next_link_i[12]} {prev_link_i[12]}}
-  548.7 {{rule_rdata_i[25]}}
-  550.0 {{rule_rdata_i[21]}}
-  550.2 {{rule_rdata_i[26]}}
-  553.4 {{rule_rdata_i[5]}}
-  553.7 {{rule_rdata_i[20]} {rule_rdata_i[24]}}
-  554.1 {{next_link_i[2]} {next_link_i[3]} {prev_link_i[2]} {prev_link_i[3]}}
+  553.4 {{rule_rdata_i[4]}}
+  554.0 {{rule_rdata_i[21]}}
+  554.1 {{next_link_i[2]} {next_link_i[3]} {prev_link_i[2]} {prev_link_i[3]} {rule_rdata_i[6]}}
   554.2 {{next_link_i[4]} {next_link_i[5]} {next_link_i[6]} {next_link_i[7]} {next_link_i[8]} {next_link_i[9]} {next_link_i[10]} {next_link_i[11]} {prev_link_i[4]} {prev_link_i[5]} {prev_link_i[6]} {prev_link_i[7]} {prev_link_i[8]} {prev_link_i[9]} {prev_link_i[10]} {prev_link_i[11]}}
-  554.3 {{rule_rdata_i[8]}}
-  557.5 {{rule_rdata_i[17]} {rule_rdata_i[18]}}
-  558.5 {{rule_rdata_i[23]}}
-  562.3 {{rule_rdata_i[16]}}
-  563.1 {{rule_rdata_i[1]}}
-  575.1 {{rule_rdata_i[6]}}
-  575.7 {{rule_rdata_i[7]}}
-  576.0 {{rule_rdata_i[10]}}
-  576.2 {{rule_rdata_i[11]} {rule_rdata_i[12]}}
-  578.9 {{rule_rdata_i[4]}}
-  579.0 {{rule_rdata_i[3]}}
-  583.8 {{rule_rdata_i[2]}}
-  590.5 {{rule_rdata_i[9]}}
+  554.3 {{rule_rdata_i[11]}}
+  557.3 {{rule_rdata_i[1]}}
+  558.0 {{rule_rdata_i[5]}}
+  558.6 {{rule_rdata_i[26]}}
+  559.5 {{rule_rdata_i[10]}}
+  562.1 {{rule_rdata_i[22]}}
+  563.1 {{rule_rdata_i[3]}}
+  568.8 {{rule_rdata_i[23]}}
+  573.6 {{rule_rdata_i[16]}}
+  575.8 {{rule_rdata_i[7]}}
+  580.1 {{rule_rdata_i[12]}}
+  587.5 {{rule_rdata_i[8]}}
+  589.8 {{rule_rdata_i[9]}}
+  598.3 {{rule_rdata_i[2]}}
 }
 dict set ila_port_budgets ila_update_engine_plan_stage output {
   44.0 {{order_o[10]} {order_o[11]} {order_o[12]} {order_o[13]} {order_o[14]} {order_o[15]} {order_o[29]} {order_o[30]} {order_o[31]} {order_o[48]} {order_o[49]} {order_o[50]} {order_o[51]} {order_o[52]} {order_o[53]} {order_o[54]} {order_o[55]} {order_o[56]} {order_o[57]} {order_o[58]} {order_o[59]} {order_o[60]} {order_o[61]} {order_o[62]} {order_o[63]} {order_o[88]} {order_o[89]} {order_o[90]} {order_o[91]} {order_o[92]} {order_o[93]} {order_o[94]} {order_o[95]} {order_o[96]} {order_o[97]} {order_o[98]} {order_o[99]} {order_o[100]} {order_o[101]} {order_o[102]} {order_o[103]} {order_o[104]} {order_o[105]} {order_o[106]} {order_o[107]} {order_o[108]} {order_o[109]} {order_o[110]} {order_o[111]} {order_o[112]} {order_o[113]} {order_o[114]} {order_o[115]} {order_o[116]} {order_o[117]} {order_o[118]} {order_o[119]} {order_o[120]} {order_o[121]} {order_o[122]} {order_o[123]} {order_o[124]} {order_o[125]} {order_o[126]} {order_o[127]} {plan_o[56]} {plan_o[57]} {plan_o[58]} {plan_o[59]} {plan_o[60]} {plan_o[61]} {plan_o[62]} {plan_o[63]} {plan_o[64]} {plan_o[65]} {plan_o[70]} {plan_o[71]} {plan_o[72]} {plan_o[73]} {plan_o[74]} {plan_o[75]} {plan_o[76]} {plan_o[77]} {plan_o[78]} {plan_o[79]} {plan_o[83]}}
@@ -1360,185 +1316,204 @@ dict set ila_port_budgets ila_update_engine_plan_stage output {
   301.4 {{plan_o[40]} {plan_o[84]} {plan_o[85]} {plan_o[86]} {plan_o[87]} {plan_o[88]} {plan_o[89]} {plan_o[90]} {plan_o[91]} {plan_o[92]} {plan_o[93]} {plan_o[94]} {plan_o[95]} {plan_o[96]} {plan_o[98]} {plan_o[99]} {plan_o[100]} {plan_o[101]} {plan_o[102]} {plan_o[103]} {plan_o[104]} {plan_o[105]} {plan_o[106]} {plan_o[107]} {plan_o[108]} {plan_o[109]} {plan_o[110]} {plan_o[113]} {plan_o[115]} {plan_o[116]} {plan_o[117]} {plan_o[118]} {plan_o[120]}}
   301.5 {{plan_o[28]} {plan_o[29]} {plan_o[30]} {plan_o[31]} {plan_o[32]} {plan_o[33]} {plan_o[34]} {plan_o[35]} {plan_o[36]} {plan_o[37]} {plan_o[38]} {plan_o[39]} {plan_o[41]} {plan_o[42]} {plan_o[43]} {plan_o[44]} {plan_o[45]} {plan_o[46]} {plan_o[47]} {plan_o[48]} {plan_o[49]} {plan_o[50]} {plan_o[51]} {plan_o[52]} {plan_o[53]} {plan_o[54]}}
   304.0 {{plan_o[125]}}
-  312.2 {{space_free_o[1]} {space_free_o[3]} {space_free_o[5]} {space_free_o[7]} {space_free_o[8]} {space_free_o[9]} {space_free_o[10]} {space_free_o[13]} {space_free_o[14]} {space_free_o[15]} {space_free_o[16]} {space_free_o[17]} {space_free_o[18]} {space_free_o[19]} {space_free_o[20]} {space_free_o[21]} {space_free_o[22]} {space_free_o[23]} {space_free_o[24]} {space_free_o[25]}}
-  312.8 {{space_free_o[4]} {space_free_o[6]}}
-  312.9 {{space_free_o[0]}}
+  312.2 {{space_free_o[1]} {space_free_o[3]} {space_free_o[5]} {space_free_o[6]} {space_free_o[7]} {space_free_o[8]} {space_free_o[9]} {space_free_o[11]} {space_free_o[13]} {space_free_o[14]} {space_free_o[15]} {space_free_o[16]} {space_free_o[17]} {space_free_o[18]} {space_free_o[19]} {space_free_o[20]} {space_free_o[21]} {space_free_o[22]} {space_free_o[23]} {space_free_o[24]} {space_free_o[25]}}
+  312.8 {{space_free_o[10]} {space_free_o[12]}}
+  312.9 {{space_free_o[0]} {space_free_o[4]}}
   314.2 {{plan_o[124]}}
-  316.5 {link_delete_o}
-  317.2 {{space_free_o[11]}}
-  317.3 {{space_free_o[12]}}
   318.0 {{space_free_o[2]} {space_free_o[26]}}
+  322.3 {link_delete_o}
   325.2 {{plan_o[114]}}
-  325.5 {{plan_o[140]} {plan_o[141]} {plan_o[142]} {plan_o[143]} {plan_o[144]} {plan_o[145]} {plan_o[146]} {plan_o[147]} {plan_o[148]} {plan_o[149]} {plan_o[150]} {plan_o[151]} {plan_o[152]} {plan_o[153]} {plan_o[154]} {plan_o[155]} {plan_o[156]} {plan_o[157]} {plan_o[158]} {plan_o[159]} {plan_o[160]} {plan_o[161]} {plan_o[162]} {plan_o[163]} {plan_o[164]} {plan_o[165]} {plan_o[166]} {plan_o[167]} {plan_o[168]} {plan_o[169]} {plan_o[170]} {plan_o[171]} {plan_o[172]} {plan_o[173]} {plan_o[174]} {plan_o[175]} {plan_o[176]} {plan_o[177]} {plan_o[178]} {plan_o[179]} {plan_o[180]} {plan_o[181]} {plan_o[182]} {plan_o[183]} {plan_o[184]} {plan_o[185]} {plan_o[186]} {plan_o[187]} {plan_o[188]} {plan_o[189]} {plan_o[190]} {plan_o[191]} {plan_o[192]} {plan_o[193]} {plan_o[194]} {plan_o[195]} {plan_o[196]} {plan_o[197]} {plan_o[198]} {plan_o[199]} {plan_o[200]} {plan_o[201]} {plan_o[202]} {plan_o[203]}}
   326.2 {{plan_o[112]}}
   327.0 {{plan_o[123]}}
   328.4 {{plan_o[69]}}
   330.1 {{plan_o[111]}}
-  334.5 {plan_valid_o}
-  337.3 {{region_last_bank_o[1]}}
-  342.0 {{plan_o[67]}}
-  347.4 {{region_last_bank_o[0]}}
-  347.7 {{plan_o[97]}}
+  334.6 {{plan_o[140]} {plan_o[141]} {plan_o[142]} {plan_o[143]} {plan_o[144]} {plan_o[145]} {plan_o[146]} {plan_o[147]} {plan_o[148]} {plan_o[149]} {plan_o[150]} {plan_o[151]} {plan_o[152]} {plan_o[153]} {plan_o[154]} {plan_o[155]} {plan_o[156]} {plan_o[157]} {plan_o[158]} {plan_o[159]} {plan_o[160]} {plan_o[161]} {plan_o[162]} {plan_o[163]} {plan_o[164]} {plan_o[165]} {plan_o[166]} {plan_o[167]} {plan_o[168]} {plan_o[169]} {plan_o[170]} {plan_o[171]} {plan_o[172]} {plan_o[173]} {plan_o[174]} {plan_o[175]} {plan_o[176]} {plan_o[177]} {plan_o[178]} {plan_o[179]} {plan_o[180]} {plan_o[181]} {plan_o[182]} {plan_o[183]} {plan_o[184]} {plan_o[185]} {plan_o[186]} {plan_o[187]} {plan_o[188]} {plan_o[189]} {plan_o[190]} {plan_o[191]} {plan_o[192]} {plan_o[193]} {plan_o[194]} {plan_o[195]} {plan_o[196]} {plan_o[197]} {plan_o[198]} {plan_o[199]} {plan_o[200]} {plan_o[201]} {plan_o[202]} {plan_o[203]}}
+  337.2 {{region_last_bank_o[0]}}
+  339.8 {{need_o[14]}}
+  339.9 {{need_o[15]}}
+  341.7 {{plan_o[67]} plan_valid_o}
   347.8 {{plan_o[68]}}
-  349.9 {{region_last_bank_o[2]}}
-  350.0 {{plan_o[129]}}
-  355.0 {{plan_o[66]}}
-  356.1 {{plan_o[126]}}
-  360.4 {{plan_o[130]}}
-  361.1 {{plan_o[128]}}
-  361.7 {map_clear_o {plan_o[131]}}
-  363.4 {{plan_o[135]}}
-  364.0 {{plan_o[139]}}
-  366.1 {{plan_o[132]}}
-  366.4 {{plan_o[138]}}
-  367.4 {{plan_o[134]}}
-  369.0 {{plan_o[127]}}
-  369.3 {{plan_o[133]}}
-  370.1 {{plan_o[136]}}
-  371.0 {{plan_o[137]}}
-  382.7 {{plan_o[207]}}
-  387.0 {{plan_o[204]}}
-  387.4 {{plan_o[213]}}
-  388.2 {{plan_o[209]}}
-  389.0 {{plan_o[208]}}
-  389.3 {{plan_o[205]}}
-  389.8 {{plan_o[81]}}
-  390.9 {{plan_o[82]}}
-  391.8 {{plan_o[215]}}
-  392.1 {{region_first_bank_o[2]}}
-  392.4 {{plan_o[216]}}
-  392.7 {{plan_o[210]}}
-  393.2 {{plan_o[211]}}
-  393.3 {{region_first_bank_o[1]} {rule_o[1]}}
-  393.7 {{plan_o[206]}}
-  396.0 {{plan_o[214]} {rule_o[5]}}
-  397.0 {{rule_o[9]}}
-  399.3 {{plan_o[80]}}
-  399.4 {{plan_o[212]}}
-  399.6 {{region_first_bank_o[0]}}
-  399.8 {{rule_o[11]}}
-  399.9 {{rule_o[0]}}
-  402.7 {{rule_o[7]}}
-  405.4 {{rule_o[4]}}
-  405.7 {{rule_o[12]}}
-  406.1 {{rule_o[3]}}
-  408.5 {{rule_o[2]}}
-  412.8 {{rule_o[8]}}
-  413.2 {{order_o[128]} {order_o[129]} {order_o[130]} {order_o[131]} {order_o[132]} {order_o[133]} {order_o[134]} {order_o[135]} {order_o[136]}}
-  413.6 {{rule_o[6]}}
-  415.1 {{order_o[162]}}
-  415.6 {{rule_o[10]}}
-  465.0 {{order_o[137]} {order_o[138]} {order_o[139]} {order_o[140]} {order_o[141]} {order_o[142]} {order_o[143]} {order_o[144]} {order_o[145]} {order_o[146]}}
+  348.0 {{region_last_bank_o[1]}}
+  354.8 {{need_o[0]}}
+  354.9 {{need_o[12]}}
+  355.0 {{plan_o[66]} {plan_o[129]}}
+  355.1 {{need_o[3]}}
+  355.2 {{need_o[1]} {need_o[2]}}
+  355.5 {{plan_o[97]}}
+  356.4 {{need_o[6]}}
+  356.7 {{need_o[5]}}
+  356.9 {{need_o[4]} {plan_o[139]}}
+  357.1 {{need_o[13]}}
+  357.9 {{need_o[7]}}
+  358.2 {{need_o[8]}}
+  358.7 {{region_last_bank_o[2]}}
+  360.1 {{plan_o[138]}}
+  360.6 {{need_o[9]} {need_o[10]}}
+  361.4 {{plan_o[128]}}
+  361.8 {{plan_o[126]}}
+  363.0 {{plan_o[133]}}
+  364.7 {{plan_o[137]}}
+  365.2 {{plan_o[135]}}
+  365.3 {{need_o[11]}}
+  365.4 {{plan_o[130]} {plan_o[132]} {plan_o[136]}}
+  366.1 {map_clear_o}
+  366.8 {{plan_o[131]}}
+  368.6 {{plan_o[134]}}
+  368.9 {{plan_o[127]}}
+  386.8 {{plan_o[210]}}
+  387.2 {{plan_o[211]}}
+  390.1 {{plan_o[209]}}
+  390.3 {{plan_o[208]}}
+  391.7 {{plan_o[213]}}
+  392.8 {{region_first_bank_o[2]}}
+  393.2 {{plan_o[215]}}
+  393.9 {{plan_o[205]}}
+  394.1 {{plan_o[207]}}
+  395.1 {{plan_o[206]}}
+  396.7 {{rule_o[7]}}
+  396.8 {{plan_o[216]}}
+  396.9 {{plan_o[204]}}
+  397.3 {{plan_o[212]}}
+  397.9 {{rule_o[1]} {rule_o[5]}}
+  399.0 {{region_first_bank_o[1]}}
+  399.3 {{plan_o[82]}}
+  401.2 {{rule_o[11]}}
+  401.3 {{rule_o[9]}}
+  404.9 {{plan_o[214]}}
+  405.7 {{plan_o[80]} {plan_o[81]}}
+  406.6 {{rule_o[4]}}
+  407.5 {{rule_o[6]}}
+  409.8 {{rule_o[0]}}
+  409.9 {{rule_o[2]}}
+  410.2 {{rule_o[12]}}
+  410.6 {{region_first_bank_o[0]} {rule_o[8]}}
+  413.8 {{order_o[128]} {order_o[129]} {order_o[130]} {order_o[131]} {order_o[132]} {order_o[133]} {order_o[134]} {order_o[135]} {order_o[136]}}
+  417.4 {{rule_o[3]}}
+  424.7 {{rule_o[10]}}
+  426.8 {{order_o[162]}}
+  465.5 {{order_o[137]} {order_o[138]} {order_o[139]} {order_o[140]} {order_o[141]} {order_o[142]} {order_o[143]} {order_o[144]} {order_o[145]} {order_o[146]}}
   467.6 {space_update_o}
-  479.6 {{order_o[161]}}
-  482.2 {{order_o[147]} {order_o[148]} {order_o[149]} {order_o[150]} {order_o[151]} {order_o[152]} {order_o[153]} {order_o[154]}}
+  480.1 {{order_o[161]}}
+  482.7 {{order_o[147]} {order_o[148]} {order_o[149]} {order_o[150]} {order_o[151]} {order_o[152]} {order_o[153]} {order_o[154]}}
   499.4 {{plan_o[55]}}
   499.6 {{plan_o[27]}}
-  529.0 {{search_first_bank_o[0]}}
-  529.5 {{search_first_bank_o[1]}}
-  530.5 {{search_first_bank_o[2]}}
-  534.3 {{search_last_bank_o[2]}}
-  536.3 {{search_last_bank_o[0]}}
-  536.5 {{search_last_bank_o[1]}}
-  718.8 {order_push_o}
-  729.9 {{order_o[32]} {order_o[34]} {order_o[35]}}
-  730.0 {{order_o[33]}}
-  754.6 {{order_o[5]}}
-  776.9 {{order_o[4]} {order_o[6]} {order_o[7]}}
-  778.3 {{order_o[36]} {order_o[37]} {order_o[38]} {order_o[39]} {order_o[40]} {order_o[41]} {order_o[42]} {order_o[43]} {order_o[44]} {order_o[45]}}
-  784.7 {{order_o[68]} {order_o[69]} {order_o[70]} {order_o[71]} {order_o[72]} {order_o[73]} {order_o[74]} {order_o[75]} {order_o[76]} {order_o[77]} {order_o[78]} {order_o[79]} {order_o[80]} {order_o[81]} {order_o[82]} {order_o[83]} {order_o[84]} {order_o[85]} {order_o[86]} {order_o[87]}}
-  785.3 {{order_o[46]} {order_o[47]} {order_o[64]} {order_o[65]} {order_o[66]} {order_o[67]}}
-  820.6 {{order_o[0]} {order_o[1]} {order_o[2]} {order_o[3]} {order_o[8]}}
-  823.7 {search_up_o}
-  845.4 {hdr_accept_o}
-  865.2 {{order_o[9]} {order_o[16]} {order_o[17]} {order_o[19]} {order_o[21]} {order_o[25]} {order_o[26]} {order_o[27]} {order_o[28]} {order_o[155]} {order_o[156]} {order_o[157]}}
-  865.3 {{order_o[18]} {order_o[20]} {order_o[22]} {order_o[23]} {order_o[24]}}
-  865.4 {{order_o[158]} {order_o[159]} {order_o[160]}}
-  901.7 {{search_from_o[1]}}
-  905.6 {hdr_ready_o}
-  908.3 {search_o}
-  937.5 {{search_from_o[0]}}
-  947.2 {{search_from_o[5]} {search_from_o[10]}}
-  947.6 {{search_from_o[2]}}
-  949.6 {{search_from_o[8]}}
-  954.5 {{search_from_o[3]}}
-  958.5 {{search_from_o[7]}}
-  958.9 {{search_from_o[9]}}
-  959.0 {{search_from_o[4]}}
-  960.6 {{search_from_o[11]} {search_from_o[12]}}
-  967.9 {{search_from_o[6]}}
-  1143.3 {{link_rule_o[2]} {link_rule_o[3]}}
-  1145.8 {{link_rule_o[0]} {link_rule_o[1]}}
-  1186.1 {{rule_addr_o[2]} {rule_addr_o[3]}}
-  1190.1 {{link_rule_o[4]} {link_rule_o[6]} {link_rule_o[8]}}
-  1192.5 {{link_rule_o[5]} {link_rule_o[7]} {link_rule_o[9]} {link_rule_o[10]} {link_rule_o[11]}}
+  529.2 {{search_first_bank_o[0]}}
+  529.7 {{search_first_bank_o[1]}}
+  530.7 {{search_first_bank_o[2]}}
+  534.5 {{search_last_bank_o[2]}}
+  536.4 {{search_last_bank_o[1]}}
+  536.5 {{search_last_bank_o[0]}}
+  706.8 {hdr_accept_o}
+  743.6 {order_push_o}
+  754.6 {{order_o[32]} {order_o[33]} {order_o[34]} {order_o[35]} {order_o[36]}}
+  770.5 {{order_o[5]}}
+  780.6 {{order_o[4]} {order_o[6]} {order_o[7]}}
+  797.2 {hdr_ready_o}
+  801.1 {{order_o[46]} {order_o[47]} {order_o[64]} {order_o[65]} {order_o[66]} {order_o[67]} {order_o[68]} {order_o[69]} {order_o[70]} {order_o[71]} {order_o[72]} {order_o[73]} {order_o[74]} {order_o[75]} {order_o[76]} {order_o[77]} {order_o[78]} {order_o[79]} {order_o[80]} {order_o[81]} {order_o[82]} {order_o[83]} {order_o[84]} {order_o[85]} {order_o[86]} {order_o[87]}}
+  805.4 {{order_o[37]} {order_o[38]} {order_o[39]} {order_o[40]} {order_o[41]} {order_o[42]} {order_o[43]} {order_o[44]} {order_o[45]}}
+  813.8 {search_up_o}
+  842.6 {{order_o[0]} {order_o[1]} {order_o[2]} {order_o[3]} {order_o[8]}}
+  851.5 {search_o}
+  887.2 {{order_o[9]} {order_o[155]} {order_o[156]} {order_o[157]}}
+  887.3 {{order_o[16]} {order_o[17]} {order_o[18]} {order_o[19]} {order_o[20]} {order_o[21]} {order_o[22]} {order_o[23]} {order_o[24]} {order_o[25]} {order_o[27]}}
+  887.4 {{order_o[26]} {order_o[28]} {order_o[158]} {order_o[159]} {order_o[160]}}
+  907.2 {{search_from_o[10]}}
+  920.4 {{search_from_o[8]}}
+  920.8 {{search_from_o[2]}}
+  923.0 {{search_from_o[0]}}
+  935.1 {{search_from_o[4]}}
+  944.9 {{search_from_o[11]}}
+  951.6 {{search_from_o[12]}}
+  956.3 {{search_from_o[9]}}
+  961.6 {{search_from_o[6]}}
+  962.7 {{search_from_o[7]}}
+  963.6 {{search_from_o[5]}}
+  963.7 {{search_from_o[1]}}
+  965.3 {{search_from_o[3]}}
+  1143.3 {{link_rule_o[1]} {link_rule_o[3]}}
+  1145.8 {{link_rule_o[0]} {link_rule_o[2]}}
+  1186.1 {{rule_addr_o[1]} {rule_addr_o[3]}}
+  1190.1 {{link_rule_o[4]} {link_rule_o[6]} {link_rule_o[9]}}
+  1192.5 {{link_rule_o[5]} {link_rule_o[7]} {link_rule_o[8]} {link_rule_o[10]} {link_rule_o[11]}}
   1192.7 {{link_rule_o[12]}}
-  1232.8 {{rule_addr_o[4]} {rule_addr_o[6]} {rule_addr_o[8]}}
-  1248.3 {{rule_addr_o[0]} {rule_addr_o[1]}}
+  1232.8 {{rule_addr_o[4]} {rule_addr_o[6]} {rule_addr_o[9]}}
+  1247.7 {{rule_addr_o[0]} {rule_addr_o[2]}}
   1264.7 {link_read_o}
-  1293.5 {{rule_addr_o[10]}}
-  1295.0 {{rule_addr_o[5]} {rule_addr_o[7]} {rule_addr_o[9]} {rule_addr_o[11]}}
-  1295.4 {{rule_addr_o[12]}}
+  1293.5 {{rule_addr_o[8]} {rule_addr_o[10]}}
+  1294.5 {{rule_addr_o[5]} {rule_addr_o[7]}}
+  1294.9 {{rule_addr_o[12]}}
+  1295.1 {{rule_addr_o[11]}}
   1310.4 {rule_req_o}
 }
 dict set ila_port_budgets ila_update_engine_space input {
-  337.3 {{last_bank_i[1]}}
-  339.8 {rst_ni}
-  347.4 {{last_bank_i[0]}}
-  349.9 {{last_bank_i[2]}}
-  392.1 {{first_bank_i[2]}}
-  393.3 {{first_bank_i[1]}}
-  399.6 {{first_bank_i[0]}}
-  1249.2 {{fill_i[3]} {fill_i[4]}}
-  1250.9 {{fill_i[1]}}
-  1252.8 {{fill_i[26]}}
-  1257.3 {{fill_i[0]}}
-  1258.5 {{free_i[1]}}
-  1258.8 {{fill_i[2]}}
-  1262.6 {{free_i[2]}}
-  1262.9 {{free_i[0]} {free_i[26]}}
-  1264.0 {{fill_i[5]}}
-  1267.1 {update_i}
-  1270.4 {{fill_i[8]} {fill_i[9]} {fill_i[12]} {fill_i[14]}}
-  1270.6 {{fill_i[17]} {fill_i[18]} {fill_i[19]} {fill_i[21]}}
-  1271.4 {{free_i[3]}}
-  1274.5 {{fill_i[15]}}
-  1274.6 {{fill_i[10]}}
-  1276.2 {{fill_i[7]}}
-  1278.3 {{fill_i[22]}}
-  1279.8 {{fill_i[24]}}
-  1280.1 {{fill_i[16]} {fill_i[20]}}
-  1280.2 {{fill_i[11]}}
-  1280.9 {{fill_i[6]}}
-  1281.8 {{fill_i[25]}}
-  1281.9 {{fill_i[13]} {fill_i[23]}}
-  1284.6 {{free_i[4]} {free_i[5]} {free_i[19]} {free_i[22]}}
-  1284.9 {{free_i[13]} {free_i[14]} {free_i[25]}}
-  1286.7 {{free_i[6]} {free_i[7]} {free_i[8]} {free_i[23]}}
-  1288.5 {{free_i[9]}}
-  1288.6 {{free_i[10]}}
-  1289.1 {{free_i[12]}}
-  1290.3 {{free_i[11]}}
-  1290.7 {{free_i[18]}}
-  1291.7 {{free_i[16]}}
-  1292.4 {{free_i[15]}}
-  1293.4 {{free_i[21]}}
-  1295.2 {{free_i[17]}}
-  1295.3 {{free_i[24]}}
-  1297.8 {{free_i[20]}}
+  337.2 {{last_bank_i[0]}}
+  339.8 {{need_i[14]} rst_ni}
+  339.9 {{need_i[15]}}
+  348.0 {{last_bank_i[1]}}
+  354.8 {{need_i[0]}}
+  354.9 {{need_i[12]}}
+  355.1 {{need_i[3]}}
+  355.2 {{need_i[1]} {need_i[2]}}
+  356.4 {{need_i[6]}}
+  356.7 {{need_i[5]}}
+  356.9 {{need_i[4]}}
+  357.1 {{need_i[13]}}
+  357.9 {{need_i[7]}}
+  358.2 {{need_i[8]}}
+  358.7 {{last_bank_i[2]}}
+  360.6 {{need_i[9]} {need_i[10]}}
+  365.3 {{need_i[11]}}
+  392.8 {{first_bank_i[2]}}
+  399.0 {{first_bank_i[1]}}
+  410.6 {{first_bank_i[0]}}
+  1246.6 {{fill_i[3]}}
+  1250.1 {{fill_i[26]}}
+  1250.8 {{fill_i[4]}}
+  1252.9 {{fill_i[5]}}
+  1254.2 {{fill_i[2]}}
+  1254.4 {{fill_i[1]}}
+  1255.8 {{free_i[0]}}
+  1257.7 {{free_i[26]}}
+  1258.3 {{fill_i[0]}}
+  1260.2 {{free_i[2]}}
+  1260.9 {{free_i[3]}}
+  1264.8 {update_i}
+  1268.0 {{fill_i[16]} {fill_i[18]} {fill_i[20]}}
+  1268.1 {{fill_i[12]}}
+  1269.5 {{fill_i[13]}}
+  1270.0 {{fill_i[8]}}
+  1270.4 {{fill_i[23]} {free_i[1]}}
+  1272.0 {{fill_i[14]} {fill_i[19]}}
+  1273.6 {{fill_i[7]}}
+  1275.1 {{fill_i[15]}}
+  1275.8 {{fill_i[21]}}
+  1277.4 {{fill_i[6]}}
+  1278.1 {{fill_i[10]}}
+  1279.9 {{fill_i[11]}}
+  1281.1 {{fill_i[25]}}
+  1281.6 {{fill_i[24]}}
+  1281.7 {{fill_i[9]}}
+  1282.0 {{fill_i[17]}}
+  1282.1 {{fill_i[22]}}
+  1282.2 {{free_i[4]} {free_i[18]} {free_i[19]}}
+  1282.6 {{free_i[14]} {free_i[23]}}
+  1284.3 {{free_i[12]}}
+  1284.4 {{free_i[7]} {free_i[9]} {free_i[15]}}
+  1285.8 {{free_i[11]}}
+  1287.3 {{free_i[21]}}
+  1287.6 {{free_i[20]}}
+  1287.7 {{free_i[6]} {free_i[8]}}
+  1288.0 {{free_i[5]}}
+  1288.1 {{free_i[25]}}
+  1291.0 {{free_i[17]}}
+  1292.4 {{free_i[22]}}
+  1293.0 {{free_i[10]}}
+  1293.7 {{free_i[16]}}
+  1294.0 {{free_i[13]}}
+  1298.4 {{free_i[24]}}
 }
 dict set ila_port_budgets ila_update_engine_space output {
-  293.7 {{region_free_o[0]}}
-  296.2 {{region_free_o[8]}}
-  296.3 {{region_free_o[9]}}
-  296.7 {{region_free_o[6]}}
-  297.1 {{region_free_o[1]}}
-  297.3 {{region_free_o[2]}}
-  297.8 {{region_free_o[3]} {region_free_o[4]} {region_free_o[5]}}
-  300.7 {{region_free_o[10]}}
-  301.7 {{region_free_o[7]}}
-  304.3 {{region_free_o[13]}}
-  304.6 {{region_free_o[11]} {region_free_o[12]}}
+  296.5 {region_full_o}
   341.5 {region_free_valid_o}
 }
 dict set ila_port_budgets ila_update_engine_write_stage input {
@@ -1560,79 +1535,78 @@ dict set ila_port_budgets ila_update_engine_write_stage input {
   304.0 {{plan_i[125]}}
   314.2 {{plan_i[124]}}
   325.2 {{plan_i[114]}}
-  325.5 {{plan_i[140]} {plan_i[141]} {plan_i[142]} {plan_i[143]} {plan_i[144]} {plan_i[145]} {plan_i[146]} {plan_i[147]} {plan_i[148]} {plan_i[149]} {plan_i[150]} {plan_i[151]} {plan_i[152]} {plan_i[153]} {plan_i[154]} {plan_i[155]} {plan_i[156]} {plan_i[157]} {plan_i[158]} {plan_i[159]} {plan_i[160]} {plan_i[161]} {plan_i[162]} {plan_i[163]} {plan_i[164]} {plan_i[165]} {plan_i[166]} {plan_i[167]} {plan_i[168]} {plan_i[169]} {plan_i[170]} {plan_i[171]} {plan_i[172]} {plan_i[173]} {plan_i[174]} {plan_i[175]} {plan_i[176]} {plan_i[177]} {plan_i[178]} {plan_i[179]} {plan_i[180]} {plan_i[181]} {plan_i[182]} {plan_i[183]} {plan_i[184]} {plan_i[185]} {plan_i[186]} {plan_i[187]} {plan_i[188]} {plan_i[189]} {plan_i[190]} {plan_i[191]} {plan_i[192]} {plan_i[193]} {plan_i[194]} {plan_i[195]} {plan_i[196]} {plan_i[197]} {plan_i[198]} {plan_i[199]} {plan_i[200]} {plan_i[201]} {plan_i[202]} {plan_i[203]}}
   326.2 {{plan_i[112]}}
   327.0 {{plan_i[123]}}
   328.4 {{plan_i[69]}}
   330.1 {{plan_i[111]}}
   331.0 {entry_valid_i}
-  334.5 {plan_valid_i}
+  334.6 {{plan_i[140]} {plan_i[141]} {plan_i[142]} {plan_i[143]} {plan_i[144]} {plan_i[145]} {plan_i[146]} {plan_i[147]} {plan_i[148]} {plan_i[149]} {plan_i[150]} {plan_i[151]} {plan_i[152]} {plan_i[153]} {plan_i[154]} {plan_i[155]} {plan_i[156]} {plan_i[157]} {plan_i[158]} {plan_i[159]} {plan_i[160]} {plan_i[161]} {plan_i[162]} {plan_i[163]} {plan_i[164]} {plan_i[165]} {plan_i[166]} {plan_i[167]} {plan_i[168]} {plan_i[169]} {plan_i[170]} {plan_i[171]} {plan_i[172]} {plan_i[173]} {plan_i[174]} {plan_i[175]} {plan_i[176]} {plan_i[177]} {plan_i[178]} {plan_i[179]} {plan_i[180]} {plan_i[181]} {plan_i[182]} {plan_i[183]} {plan_i[184]} {plan_i[185]} {plan_i[186]} {plan_i[187]} {plan_i[188]} {plan_i[189]} {plan_i[190]} {plan_i[191]} {plan_i[192]} {plan_i[193]} {plan_i[194]} {plan_i[195]} {plan_i[196]} {plan_i[197]} {plan_i[198]} {plan_i[199]} {plan_i[200]} {plan_i[201]} {plan_i[202]} {plan_i[203]}}
   339.8 {rst_ni}
-  342.0 {{plan_i[67]}}
-  347.7 {{plan_i[97]}}
+  341.7 {{plan_i[67]} plan_valid_i}
   347.8 {{plan_i[68]}}
-  350.0 {{plan_i[129]}}
-  355.0 {{plan_i[66]}}
-  356.1 {{plan_i[126]}}
-  360.4 {{plan_i[130]}}
-  361.1 {{plan_i[128]}}
-  361.7 {{plan_i[131]}}
-  363.4 {{plan_i[135]}}
-  364.0 {{plan_i[139]}}
-  366.1 {{plan_i[132]}}
-  366.4 {{plan_i[138]}}
-  367.4 {{plan_i[134]}}
-  369.0 {{plan_i[127]}}
-  369.3 {{plan_i[133]}}
-  370.1 {{plan_i[136]}}
-  371.0 {{plan_i[137]}}
-  376.7 {cpl_room_i}
-  382.7 {{plan_i[207]}}
-  387.0 {{plan_i[204]}}
-  387.4 {{plan_i[213]}}
-  388.2 {{plan_i[209]}}
-  389.0 {{plan_i[208]}}
-  389.3 {{plan_i[205]}}
-  389.8 {{plan_i[81]}}
-  390.9 {{plan_i[82]}}
-  391.8 {{plan_i[215]}}
-  392.4 {{plan_i[216]}}
-  392.7 {{plan_i[210]}}
-  393.2 {{plan_i[211]}}
-  393.7 {{plan_i[206]}}
-  396.0 {{plan_i[214]}}
-  399.3 {{plan_i[80]}}
-  399.4 {{plan_i[212]}}
+  355.0 {{plan_i[66]} {plan_i[129]}}
+  355.5 {{plan_i[97]}}
+  356.9 {{plan_i[139]}}
+  360.1 {{plan_i[138]}}
+  361.4 {{plan_i[128]}}
+  361.8 {{plan_i[126]}}
+  363.0 {{plan_i[133]}}
+  364.7 {{plan_i[137]}}
+  365.2 {{plan_i[135]}}
+  365.4 {{plan_i[130]} {plan_i[132]} {plan_i[136]}}
+  366.8 {{plan_i[131]}}
+  368.6 {{plan_i[134]}}
+  368.9 {{plan_i[127]}}
+  386.8 {{plan_i[210]}}
+  387.2 {{plan_i[211]}}
+  389.6 {cpl_room_i}
+  390.1 {{plan_i[209]}}
+  390.3 {{plan_i[208]}}
+  391.7 {{plan_i[213]}}
+  393.2 {{plan_i[215]}}
+  393.9 {{plan_i[205]}}
+  394.1 {{plan_i[207]}}
+  395.1 {{plan_i[206]}}
+  396.8 {{plan_i[216]}}
+  396.9 {{plan_i[204]}}
+  397.3 {{plan_i[212]}}
+  399.3 {{plan_i[82]}}
+  404.9 {{plan_i[214]}}
+  405.7 {{plan_i[80]} {plan_i[81]}}
+  446.7 {head_insert_i}
   499.4 {{plan_i[55]}}
   499.6 {{plan_i[27]}}
-  532.8 {{rule_rdata_i[15]} {rule_rdata_i[19]} {rule_rdata_i[22]}}
-  536.5 {{rule_rdata_i[14]}}
-  545.9 {{rule_rdata_i[13]}}
+  530.2 {{rule_rdata_i[25]}}
+  530.7 {{rule_rdata_i[14]}}
+  532.8 {{rule_rdata_i[15]}}
+  533.6 {{rule_rdata_i[20]}}
+  537.1 {{rule_rdata_i[24]}}
+  537.3 {{rule_rdata_i[19]}}
+  540.3 {{rule_rdata_i[18]}}
+  540.5 {{rule_rdata_i[0]}}
+  540.8 {{rule_rdata_i[17]}}
+  542.8 {{rule_rdata_i[13]}}
   546.1 {{next_link_i[0]} {next_link_i[1]} {prev_link_i[0]} {prev_link_i[1]}}
-  546.4 {{rule_rdata_i[0]}}
   546.7 {{next_link_i[12]} {prev_link_i[12]}}
-  548.7 {{rule_rdata_i[25]}}
-  550.0 {{rule_rdata_i[21]}}
-  550.2 {{rule_rdata_i[26]}}
-  553.4 {{rule_rdata_i[5]}}
-  553.7 {{rule_rdata_i[20]} {rule_rdata_i[24]}}
-  554.1 {{next_link_i[2]} {next_link_i[3]} {prev_link_i[2]} {prev_link_i[3]}}
+  553.4 {{rule_rdata_i[4]}}
+  554.0 {{rule_rdata_i[21]}}
+  554.1 {{next_link_i[2]} {next_link_i[3]} {prev_link_i[2]} {prev_link_i[3]} {rule_rdata_i[6]}}
   554.2 {{next_link_i[4]} {next_link_i[5]} {next_link_i[6]} {next_link_i[7]} {next_link_i[8]} {next_link_i[9]} {next_link_i[10]} {next_link_i[11]} {prev_link_i[4]} {prev_link_i[5]} {prev_link_i[6]} {prev_link_i[7]} {prev_link_i[8]} {prev_link_i[9]} {prev_link_i[10]} {prev_link_i[11]}}
-  554.3 {{rule_rdata_i[8]}}
-  557.5 {{rule_rdata_i[17]} {rule_rdata_i[18]}}
-  558.5 {{rule_rdata_i[23]}}
-  562.3 {{rule_rdata_i[16]}}
-  563.1 {{rule_rdata_i[1]}}
-  575.1 {{rule_rdata_i[6]}}
-  575.7 {{rule_rdata_i[7]}}
-  576.0 {{rule_rdata_i[10]}}
-  576.2 {{rule_rdata_i[11]} {rule_rdata_i[12]}}
-  578.9 {{rule_rdata_i[4]}}
-  579.0 {{rule_rdata_i[3]}}
-  583.8 {{rule_rdata_i[2]}}
-  590.5 {{rule_rdata_i[9]}}
-  676.3 {commit_ready_i}
-  682.7 {head_insert_i}
+  554.3 {{rule_rdata_i[11]}}
+  557.3 {{rule_rdata_i[1]}}
+  558.0 {{rule_rdata_i[5]}}
+  558.6 {{rule_rdata_i[26]}}
+  559.5 {{rule_rdata_i[10]}}
+  562.1 {{rule_rdata_i[22]}}
+  563.1 {{rule_rdata_i[3]}}
+  568.8 {{rule_rdata_i[23]}}
+  573.6 {{rule_rdata_i[16]}}
+  575.8 {{rule_rdata_i[7]}}
+  580.1 {{rule_rdata_i[12]}}
+  587.5 {{rule_rdata_i[8]}}
+  589.8 {{rule_rdata_i[9]}}
+  598.3 {{rule_rdata_i[2]}}
+  674.5 {commit_ready_i}
   757.8 {load_ready_i}
   1260.4 {slot_ready_i}
 }
@@ -1660,10 +1634,10 @@ dict set ila_port_budgets ila_update_engine_write_stage output {
   345.7 {{rule_o[8]}}
   353.7 {{rule_o[4]}}
   355.2 {{rule_o[5]}}
-  376.6 {{moves_o[0]} {moves_o[1]} {moves_o[2]} {moves_o[3]} {moves_o[4]} {moves_o[15]}}
+  376.4 {{moves_o[0]} {moves_o[1]} {moves_o[2]} {moves_o[3]} {moves_o[4]} {moves_o[15]}}
   376.9 {map_set_o}
   381.5 {link_insert_o}
-  426.5 {{moves_o[5]} {moves_o[6]} {moves_o[7]} {moves_o[8]} {moves_o[9]} {moves_o[10]} {moves_o[11]} {moves_o[12]} {moves_o[13]} {moves_o[14]}}
+  426.3 {{moves_o[5]} {moves_o[6]} {moves_o[7]} {moves_o[8]} {moves_o[9]} {moves_o[10]} {moves_o[11]} {moves_o[12]} {moves_o[13]} {moves_o[14]}}
   429.6 {load_valid_o}
   440.2 {slot_valid_o}
   451.3 {{commit_o[0]} {commit_o[1]} {commit_o[2]} {commit_o[3]} {commit_o[4]} {commit_o[5]} {commit_o[6]} {commit_o[7]} {commit_o[26]}}
@@ -1699,9 +1673,9 @@ dict set ila_port_budgets ila_update_engine_write_stage output {
   536.5 {{space_free_o[18]} {space_free_o[19]} {space_free_o[20]} {space_free_o[21]} {space_free_o[22]} {space_free_o[23]} {space_free_o[24]} {space_free_o[25]}}
   536.7 {{load_o[705]} {load_o[706]} {load_o[707]} {load_o[708]} {load_o[709]} {load_o[710]} {load_o[711]} {load_o[712]} {load_o[713]}}
   547.4 {{load_o[715]}}
-  636.9 {commit_valid_o}
-  927.3 {insert_commit_o}
-  958.1 {space_update_o}
+  652.6 {commit_valid_o}
+  920.4 {insert_commit_o}
+  955.5 {space_update_o}
   1157.7 {entry_ready_o}
 }
 dict set ila_port_budgets ila_write_delay input {
