@@ -523,8 +523,8 @@ routing had 14,315 violations after its first pass, 3,244 after its third and
 none after its stubborn-tile passes, with a router peak of 13.0 GB.
 
 Every figure in the table below is from a layout of the current RTL by
-`make pnr-<unit>`, with the port budgets of `syn/port_budgets.tcl` as they
-were derived from the netlist of the RTL before the FULL check moved into the
+`make pnr-<unit>`, with the port budgets that `make budgets` derived from the
+netlist of the RTL before the FULL check moved into the
 free-count unit and the FIFOs took a registered head. Neither change alters
 the RTL of a unit in the table, but the head register of the order queue can
 make the commit change, which the order queue selects, arrive earlier at the
@@ -602,10 +602,12 @@ Each line gives the issue and its reason.
 
 - Twelve of the 21 units of `make pnr` have no layout of the current RTL
   with the current budgets (layout results), so this is not release 1.0.
-  The budget table itself was derived from the netlist of the RTL before the
-  FULL check and the FIFO heads changed, and names ports of the plan stage
-  and the free counts that no longer exist, so `make budgets` must be run on
-  a new `make synth` before those units are laid out.
+  The layouts in the table used the budget table of the RTL before the FULL
+  check and the FIFO heads changed. `syn/port_budgets.tcl` is now derived
+  from `make synth` of the current RTL (455,545 cells, no endpoint short of
+  time), and none of the table's layouts was run again with it. The synthesis
+  figures under Measured results are those of the earlier RTL, and `make gls`
+  was not run on the current netlist.
 - `ila_update_engine_links` misses setup at WC by 105.1 ps at its second
   attempt, with its RAMs turned so that their read data faces the ports, and
   by 302.2 ps at its first (`make pnr-ila_update_engine_links`). The best
