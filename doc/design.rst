@@ -94,15 +94,19 @@ turn, and a set takes new loads only after its action writes have fired, so a
 slot's data cannot change between its grant and its last use even when the
 next slot is granted first.
 
-The last stage of each marker line is a register inside ``ila_write_slots``,
-because the set bit selects the staged entry of every bank and would otherwise
-reach those selects straight from another unit. The key-side line is
-``KEY_STAGES`` - 1 stages long and the action-side line, which starts at its
-output, ``ACTION_STAGES`` long, so each marker reaches the unit one cycle
-before it fires. The unit registers the marker with its valid and keeps one
-copy of the set bit per bank for each stage. A copy is loaded only by a marker
-that writes its bank, which keeps synthesis from merging the copies, and only
-such a marker reads it.
+The last stage of each marker line is a register inside ``ila_write_slots``.
+The key-side line is ``KEY_STAGES`` - 1 stages long and the action-side line,
+which starts at its output, ``ACTION_STAGES`` long, so each marker reaches the
+unit one cycle before it fires. In that cycle the unit registers the marker
+with its valid and, for every bank in the mask, loads the staged row and
+pattern (or row and action) of the named set into that bank's write register
+of the stage. The TCAM and action write ports are driven straight from these
+registers. The set bit selects 650 bits per bank at the TCAM stage and 74 at
+the action stage, and its buffer trees lie between the marker input, which is
+valid early in the cycle, and the registers. In front of an output port they
+would have to fit into the 100 ps that the port budgets leave for layout. A
+set's entries do not change between its grant and its action writes, so the
+registers take the same data as a read in the firing cycle would.
 
 .. list-table::
    :header-rows: 1
@@ -113,18 +117,18 @@ such a marker reads it.
    * - ``bank_marker_valid_q``, ``bank_marker_q``
      - 1 + 9
      - TCAM write enables, set state
-   * - ``bank_set_q``
-     - 8, one per bank
-     - Row and pattern selects of its bank (650 at the full key)
+   * - ``bank_row_q``, ``bank_pattern_q``
+     - 8 x (10 + 640)
+     - TCAM write row and pattern
    * - ``action_marker_valid_q``, ``action_marker_q``
      - 1 + 9
      - Action write enables, set state
-   * - ``action_set_q``
-     - 8, one per bank
-     - Row and action selects of its bank (74)
+   * - ``action_row_q``, ``action_data_q``
+     - 8 x (10 + 64)
+     - Action write row and action
 
 The staging sets hold 11,424 data flops (2 x 8 x 714) and 21 control flops,
-beside the 36 marker flops above.
+beside the 20 marker flops and the 5,792 write-register flops above.
 
 The commit change carries its two ranges as absolute positions and its region.
 ``ila_commit_convert`` turns each range end into a (row, bank) pair inside

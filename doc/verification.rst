@@ -61,8 +61,9 @@ Tests
        one before by exactly 16 cycles. Reset while a set is loaded and in
        every cycle between a grant and its action writes, after which nothing
        may be written. The test fails unless slots of every size from one to
-       eight banks occur, both sets are in flight together and a set is loaded
-       while the other is in flight.
+       eight banks occur, both sets are in flight together, a set is loaded
+       while the other is in flight and a bank marker arrives in the cycle
+       after its grant.
    * - ``test-tcam_bank``
      - Writes, searches and the compare-in-the-key-cycle rule of the macro
    * - ``test-match_resolver``

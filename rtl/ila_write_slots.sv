@@ -55,10 +55,12 @@ module ila_write_slots
   staged_t [NumSets-1:0][NUM_BANKS-1:0] staged_q;
   logic bank_marker_valid_q;
   slot_marker_t bank_marker_q;
-  logic [NUM_BANKS-1:0] bank_set_q;
   logic action_marker_valid_q;
   slot_marker_t action_marker_q;
-  logic [NUM_BANKS-1:0] action_set_q;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_row_q;
+  tern_t [NUM_BANKS-1:0] bank_pattern_q;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] action_row_q;
+  logic [NUM_BANKS-1:0][ACTION_W-1:0] action_data_q;
 
   logic [NUM_BANKS-1:0] load_bank;
   logic fill_free;
@@ -136,17 +138,13 @@ module ila_write_slots
     end
   end
 
-  // The markers arrive a cycle ahead of their firing and are registered here. Each bank gets its
-  // own copy of the set bit, loaded only by a marker that writes that bank, so that no flop drives
-  // the selects of all banks and synthesis cannot merge the copies.
+  // marker registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_marker_valid_q <= 1'b0;
       bank_marker_q <= '0;
-      bank_set_q <= '0;
       action_marker_valid_q <= 1'b0;
       action_marker_q <= '0;
-      action_set_q <= '0;
     end else begin
       bank_marker_valid_q   <= bank_marker_valid_i;
       action_marker_valid_q <= action_marker_valid_i;
@@ -156,13 +154,23 @@ module ila_write_slots
       if (action_marker_valid_i) begin
         action_marker_q <= action_marker_i;
       end
-      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bank_marker_valid_i && bank_marker_i.banks[bank]) begin
-          bank_set_q[bank] <= bank_marker_i.set;
-        end
-        if (action_marker_valid_i && action_marker_i.banks[bank]) begin
-          action_set_q[bank] <= action_marker_i.set;
-        end
+    end
+  end
+
+  // The write ports come straight from flops, loaded from the set that the marker names in the
+  // cycle it arrives, a cycle ahead of its firing. The set bit selects 650 bits per bank for the
+  // TCAM and 74 for the action RAM, and a select tree between a flop and an output port can take
+  // more than the 100 ps that layout gets beyond the synthesized delay. The marker input is valid
+  // early in the cycle, so the trees fit on the input side.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank_marker_valid_i && bank_marker_i.banks[bank]) begin
+        bank_row_q[bank] <= staged_q[bank_marker_i.set][bank].row;
+        bank_pattern_q[bank] <= staged_q[bank_marker_i.set][bank].pattern;
+      end
+      if (action_marker_valid_i && action_marker_i.banks[bank]) begin
+        action_row_q[bank] <= staged_q[action_marker_i.set][bank].row;
+        action_data_q[bank] <= staged_q[action_marker_i.set][bank].action;
       end
     end
   end
@@ -170,12 +178,13 @@ module ila_write_slots
   // firing at the bank and action stages
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_fire
     assign bank_write_valid_o[bank] = bank_marker_valid_q && bank_marker_q.banks[bank];
-    assign bank_write_row_o[bank] = staged_q[bank_set_q[bank]][bank].row;
-    assign bank_write_pattern_o[bank] = staged_q[bank_set_q[bank]][bank].pattern;
     assign action_write_valid_o[bank] = action_marker_valid_q && action_marker_q.banks[bank];
-    assign action_write_row_o[bank] = staged_q[action_set_q[bank]][bank].row;
-    assign action_write_action_o[bank] = staged_q[action_set_q[bank]][bank].action;
   end
+
+  assign bank_write_row_o = bank_row_q;
+  assign bank_write_pattern_o = bank_pattern_q;
+  assign action_write_row_o = action_row_q;
+  assign action_write_action_o = action_data_q;
 
   // checks
 `ifndef SYNTHESIS
@@ -224,17 +233,21 @@ module ila_write_slots
   `ILA_ASSERT(a_action_marker_mask,
               action_marker_valid_q |-> action_marker_q.banks == mask_q[action_marker_q.set],
               clk_i, rst_ni)
-  `ILA_ASSERT(
-      a_bank_set_copies,
-      bank_marker_valid_q |-> ((bank_set_q ^ {NUM_BANKS{bank_marker_q.set}}) & bank_marker_q.banks) == '0,
-      clk_i, rst_ni)
-  `ILA_ASSERT(
-      a_action_set_copies,
-      action_marker_valid_q |-> ((action_set_q ^ {NUM_BANKS{action_marker_q.set}}) & action_marker_q.banks) == '0,
-      clk_i, rst_ni)
   `ILA_ASSERT(a_state_granted,
               (state_q[0] != SET_FREE) == granted_q[0] && (state_q[1] != SET_FREE) == granted_q[1],
               clk_i, rst_ni)
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_fire_checks
+    `ILA_ASSERT(a_bank_write_staged,
+                bank_write_valid_o[bank] |->
+                    bank_write_row_o[bank] == staged_q[bank_marker_q.set][bank].row &&
+                    bank_write_pattern_o[bank] == staged_q[bank_marker_q.set][bank].pattern,
+                clk_i, rst_ni)
+    `ILA_ASSERT(a_action_write_staged,
+                action_write_valid_o[bank] |->
+                    action_write_row_o[bank] == staged_q[action_marker_q.set][bank].row &&
+                    action_write_action_o[bank] == staged_q[action_marker_q.set][bank].action,
+                clk_i, rst_ni)
+  end
   `ILA_COVER(c_two_sets_in_flight, (state_q[0] != SET_FREE) && (state_q[1] != SET_FREE), clk_i,
              rst_ni)
   `ILA_COVER(c_load_under_flight, load_fire && (state_q[!fill_q] != SET_FREE), clk_i, rst_ni)

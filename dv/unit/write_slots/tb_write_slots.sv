@@ -118,6 +118,7 @@ module tb_write_slots;
   int loads_under_flight;
   int both_in_flight;
   int spaced_pairs;
+  int earliest_markers;
   int waited;
   int resets;
   int dropped_slots;
@@ -186,6 +187,7 @@ module tb_write_slots;
     bank_at = cycle + BankDelay;
     if (random_delays) bank_at = cycle + pick(2, BankDelay + DelaySpread);
     while (bank_due.exists(bank_at)) bank_at++;
+    if (bank_at == cycle + 2) earliest_markers++;
     action_at = bank_at + ActionDelay;
     if (random_delays) action_at = bank_at + pick(1, ActionDelay + DelaySpread);
     while (action_due.exists(action_at)) action_at++;
@@ -455,6 +457,7 @@ module tb_write_slots;
     action_firings = 0;
     loads_under_flight = 0;
     both_in_flight = 0;
+    earliest_markers = 0;
     resets = 0;
     dropped_slots = 0;
     dropped_after_bank = 0;
@@ -543,6 +546,8 @@ module tb_write_slots;
     end
     if (both_in_flight == 0) $fatal(1, "the two sets were never in flight together");
     if (loads_under_flight == 0) $fatal(1, "no load while the other set was in flight");
+    // markers right after their grant
+    if (earliest_markers == 0) $fatal(1, "no bank marker in the cycle after its grant");
     if (bank_firings != action_firings + dropped_after_bank ||
         grants != action_firings + dropped_slots) begin
       $fatal(1, "%0d slots, %0d bank firings, %0d action firings, %0d and %0d dropped by reset",
@@ -555,6 +560,7 @@ module tb_write_slots;
     end
     $display("write_slots: %0d loads with the other set in flight, %0d cycles with both in flight",
              loads_under_flight, both_in_flight);
+    $display("write_slots: %0d bank markers in the cycle after their grant", earliest_markers);
     $display("PASS write_slots");
     $finish;
   end
