@@ -2085,7 +2085,9 @@ fault breaks.
      - The TCAM write row is taken from the staging set of the action
        marker (``ila_write_slots``)
      - ``slot_geometry``
-     - Killed by the result check in cycle 133
+     - Killed by the assertion ``a_bank_write_staged`` of the write slots in
+       cycle 118. On a copy run by hand with no make target, with that
+       assertion taken out, the result check killed it in cycle 165.
    * - ``f204``
      - A disabled profile's lookups still search its old region
        (``ila_key_builder``)
