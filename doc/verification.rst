@@ -300,6 +300,31 @@ records of their case file.
        and the new rule has one. These keys, at most 13, are looked up in
        turn in every cycle from the insert's header until after its
        completion.
+   * - ``hazard_neighbour_moves``
+     - Six turns in each region of ``hazard_chain_order``, at a site of
+       seven blocks near the region's top. Both neighbours of a block are
+       deleted back to back, in either order, and an insert follows at once
+       whose move chain carries the block up or down, by less than its size
+       or whole, or splits the shortfall over both sides. The chain goes on
+       past the deleted neighbour to the blocks beyond it. In the last turn
+       the block is deleted after its neighbours and its run is taken by an
+       insert that moves the blocks above. The block and the block past the
+       upper neighbour share a key group with the deleted rule below each of
+       them, so the first match of those keys falls through to them when the
+       delete is committed. One key of every moved block, deleted rule and
+       new rule is looked up in turn in every cycle from the first header,
+       for 16 cycles per write slot and 400 per command of the turn, and the
+       rules of the site are looked up again on the settled table.
+   * - ``hazard_neighbour_inserts``
+     - Seven turns in each region of ``hazard_chain_order``, with lookups as
+       in ``hazard_neighbour_moves``. A rule is inserted between two rules
+       right after the delete of the upper or the lower one, where it fits
+       in the freed run, moves the blocks above or moves the blocks below.
+       A rule is inserted between two rules and followed at once by the
+       delete of its upper or lower neighbour or of both, then by inserts
+       whose move chains carry the new rule and its neighbours up, down or
+       both ways. In one turn the new rule is deleted again before the
+       chain that carries its old neighbours.
    * - ``hazard_expander``
      - Rules whose expansion count outlasts the writes before them, refused
        with EXISTS, FULL and BUDGET after long counts
@@ -1390,13 +1415,15 @@ Interface specification
    * - Insert placement
      - ``update_engine``, ``model``, ``back2back``, ``delete_chain``,
        ``overlap_o1`` to ``overlap_o3``, ``slot_block_move``, ``slot_wrap``,
-       ``slot_largest``
+       ``slot_largest``, ``hazard_neighbour_moves``,
+       ``hazard_neighbour_inserts``
      - The placement policy, split costs in slots, a tie taken upward and a
        downward split taken only when strictly cheaper, in the model's tests
        and the engine's directed cases. Blocks moved by less and by more than
        their size, and chains whose blocks start in different banks of a
        row. At the top, the moves of every completion and the entry index of
-       every result predicted by the model.
+       every result predicted by the model, also for gaps and chains that
+       the command just before changed by deleting a neighbour.
    * - Write slots
      - ``write_slots``, ``update_engine``, ``search_arbiter``,
        ``action_fetch``, ``ordering``, ``slot_full``, ``slot_spacing``,
@@ -2309,6 +2336,42 @@ beats after the header of a fourth command in progress. Row ``f205`` names
 fault answers every profile write exactly two cycles after it is taken, which
 the window of 2 to 10 cycles accepts, and only the earliest-response check of
 `Profile write waits at the top`_ sees it.
+
+Rows ``f219`` and ``f220`` plant the faults of ``f104`` and ``f101`` again and
+name ``hazard_neighbour_inserts`` and ``hazard_neighbour_moves``, so that each
+of these tests has a fault of the neighbour links or of a block's copy that
+it must catch. They were run with the command of ``make faults-top`` and
+``--ids``, on two jobs with one make job for each row and without ccache, and
+both were killed in 509 s.
+
+.. list-table:: Rows ``f219`` and ``f220`` of ``make faults-top``
+   :header-rows: 1
+   :widths: 8 30 16 46
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - ``f219``
+     - An insert sets the previous link of its upper neighbour to the rule
+       below instead of to itself (``ila_update_engine_links``)
+     - ``hazard_neighbour_inserts``
+     - Killed by the completion check in cycle 53,178, 5 entry moves where
+       10 are due for an insert in the region of one bank whose chain moves
+       two blocks up right after the delete of its upper neighbour
+   * - ``f220``
+     - A block moved down by less than its size copies its lowest entries
+       instead of its highest (``ila_update_engine_move``)
+     - ``hazard_neighbour_moves``
+     - Killed by the result check in cycle 62,466, a miss on a rule of 10
+       entries that an insert moved down by 2 right after both neighbours
+       of the block above it were deleted
+
+The two faults were also run the other way round, each against the other
+test, with the same command on a table that is not kept in the repository.
+The fault of ``f104`` failed the result check of ``hazard_neighbour_moves`` in
+cycle 45,272, in its first turn, and the fault of ``f101`` failed the result
+check of ``hazard_neighbour_inserts`` in cycle 60,867.
 
 Coverage
 --------

@@ -193,6 +193,20 @@ $(foreach case,$(CHAIN_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_chain_cases.p
 TOP_SEED_hazard_chain_order := 91
 TOP_ARGS_hazard_chain_order := +always_ready +cycle_limit=450000
 
+# blocks moved up, down and both ways right after both of their neighbours were deleted back to back, and inserts
+# beside a rule that the command just before or after them deletes, in the regions of hazard_chain_order, with
+# one key of every moved, deleted and new rule taken in turn in every cycle
+NEIGHBOUR_CASES := hazard_neighbour_moves hazard_neighbour_inserts
+TOP_CASES += $(NEIGHBOUR_CASES)
+TOP_TESTS += $(addprefix top_,$(NEIGHBOUR_CASES))
+TESTS += $(addprefix top_,$(NEIGHBOUR_CASES))
+$(foreach case,$(NEIGHBOUR_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_chain_cases.py))
+TOP_SEED_hazard_neighbour_moves := 95
+TOP_SEED_hazard_neighbour_inserts := 96
+# each run has a cycle limit of about three times its length
+TOP_ARGS_hazard_neighbour_moves := +always_ready +cycle_limit=450000
+TOP_ARGS_hazard_neighbour_inserts := +always_ready +cycle_limit=470000
+
 # result and completion ports under one-cycle ready pulses and toggling, with lookups in every cycle or spaced,
 # refusals by status back to back with deletes, and reset with both ports holding entries
 PACE_CASES := pace_results pace_completions pace_reset

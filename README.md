@@ -249,7 +249,7 @@ could tell a fault of the update path. Every count passed its threshold in the
 CI run above. The thresholds and the measured counts are in
 `doc/verification.rst`.
 
-Thirteen hazard tests (`make test-top_hazard_<name>`) overlap commands in the
+Fifteen hazard tests (`make test-top_hazard_<name>`) overlap commands in the
 ways the update engine could get wrong, such as a delete of a block that a
 move chain carries, an insert and a delete of one rule back to back, a full
 region refilled by an insert and a delete together and reset across a chain,
@@ -259,7 +259,12 @@ of the result before it, where every commit change of a move chain is a state
 of its own. `make test-top_hazard_chain_order` runs 21 chains with several
 blocks on one or both sides of the gap in regions of one, two and five banks,
 and looks up in turn, in every cycle of each chain, a key of every moved block
-whose reported entry that block's commit change alters. A profile register write takes effect within nine
+whose reported entry that block's commit change alters.
+`make test-top_hazard_neighbour_moves` moves blocks up, down and both ways
+right after both of their neighbours were deleted back to back, and
+`make test-top_hazard_neighbour_inserts` inserts rules beside a rule that the
+command just before or just after deletes, both with the same lookups. A
+profile register write takes effect within nine
 cycles even under back-to-back deletes, and not before the commit changes that
 polled `STATUS` reads show allow (`make test-top_profile_wait`,
 `make test-top_slot_profile_writes`, `make test-top_write_offset`), because
