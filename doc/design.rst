@@ -264,8 +264,13 @@ command's region. The rule table (base and count per rule), two link tables
 mirror (pattern, action and rule per position) are one-port SRAMs that are
 trusted only where the present map marks the rule. Their read
 data returns two cycles after the request, and a write is seen by a read
-requested in the next cycle. The mirror exists because the TCAM macros have no
-read port, so a moved entry is rewritten from its copy. Per-bank free counts
+requested in the next cycle. The link tables register their read data in
+``ila_update_engine_links`` before it leaves the unit, so a link word returns
+three cycles after its request, one cycle after the rule-table word of the
+same block. The planner, the mover and a delete all take it in that cycle,
+and a delete writes the neighbours' links straight from these registers. The
+mirror exists because the TCAM macros have no read port, so a moved entry is
+rewritten from its copy. Per-bank free counts
 give the region's free entries. The free-count unit (``ila_update_engine_space``)
 compares them with the entry count of the plan stage's header and registers
 the result, which the plan stage reads as the FULL check.
@@ -371,6 +376,12 @@ ends, so its read address comes from registers through the state multiplexer.
 This keeps the comparison of the search result with the rule number and the
 planner's sums out of the paths to the stage's ports, because each such path
 has only its synthesized delay and the layout allowance of the port budgets.
+During a walk the address register is the read register of the link tables.
+The planner uses the link word in the cycle it arrives, without a register of
+its own, so a block still takes three cycles. This path leaves
+``ila_update_engine_links``, passes the planner's request and address logic
+and the plan stage's address multiplexer, and returns to the link and rule
+tables.
 
 The order queue holds four commands, which is the most that can be in
 progress at once, and the completion FIFO behind it two. The head of the queue
@@ -500,7 +511,8 @@ An insert collects the steps below on its way to the completion port.
        block and the FULL check
    * - Planner
      - 14 plus 3 per block read, or 2 for a rule that fits
-     - One rule-table and link read every three cycles. A walk reads the
+     - One rule-table and link read every three cycles, with the next read
+       issued as the link word arrives. A walk reads the
        blocks above the gap at most twice (the second pass of the upward
        split) and those below once, so at most 6 cycles per rule of the
        region

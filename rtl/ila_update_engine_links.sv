@@ -25,8 +25,6 @@ module ila_update_engine_links
   logic delete_read_q;
   logic delete_data_q;
   logic delete_write_q;
-  link_t deleted_next_q;
-  link_t deleted_prev_q;
 
   logic next_req;
   logic next_we;
@@ -36,6 +34,10 @@ module ila_update_engine_links
   logic prev_we;
   logic [RULE_W-1:0] prev_addr;
   link_t prev_wdata;
+  link_t next_rdata;
+  link_t prev_rdata;
+  link_t next_q;
+  link_t prev_q;
 
   // insert and delete sequences
   always_comb begin
@@ -77,15 +79,16 @@ module ila_update_engine_links
       prev_addr = rule_i;
     end
 
+    // the deleted rule's links come from the read registers
     if (delete_write_q) begin
-      next_req = deleted_prev_q.found;
+      next_req = prev_q.found;
       next_we = 1'b1;
-      next_addr = deleted_prev_q.rule;
-      next_wdata = deleted_next_q;
-      prev_req = deleted_next_q.found;
+      next_addr = prev_q.rule;
+      next_wdata = next_q;
+      prev_req = next_q.found;
       prev_we = 1'b1;
-      prev_addr = deleted_next_q.rule;
-      prev_wdata = deleted_prev_q;
+      prev_addr = next_q.rule;
+      prev_wdata = prev_q;
     end
   end
 
@@ -95,17 +98,11 @@ module ila_update_engine_links
       delete_read_q <= 1'b0;
       delete_data_q <= 1'b0;
       delete_write_q <= 1'b0;
-      deleted_next_q <= '0;
-      deleted_prev_q <= '0;
     end else begin
       insert_q <= insert_i;
       delete_read_q <= delete_i;
       delete_data_q <= delete_read_q;
       delete_write_q <= delete_data_q;
-      if (delete_data_q) begin
-        deleted_next_q <= next_o;
-        deleted_prev_q <= prev_o;
-      end
     end
   end
 
@@ -119,7 +116,7 @@ module ila_update_engine_links
       .we_i   (next_we),
       .addr_i (next_addr),
       .wdata_i(next_wdata),
-      .rdata_o(next_o)
+      .rdata_o(next_rdata)
   );
 
   ila_sram_sp #(
@@ -132,8 +129,24 @@ module ila_update_engine_links
       .we_i   (prev_we),
       .addr_i (prev_addr),
       .wdata_i(prev_wdata),
-      .rdata_o(prev_o)
+      .rdata_o(prev_rdata)
   );
+
+  // The read words are registered before they leave the unit, because the macro output and its
+  // row select do not fit a cycle together with the route to the planner and the mover. Every
+  // user samples them three cycles after the request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+      prev_q <= '0;
+    end else begin
+      next_q <= next_rdata;
+      prev_q <= prev_rdata;
+    end
+  end
+
+  assign next_o = next_q;
+  assign prev_o = prev_q;
 
   assign busy_o = insert_q || delete_read_q || delete_data_q || delete_write_q;
 
@@ -147,5 +160,25 @@ module ila_update_engine_links
                              (rule_prev_i), clk_i, rst_ni)
   `ILA_ASSERT(a_delete_held, delete_read_q || delete_data_q || delete_write_q |-> $stable(rule_i),
               clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // reads in flight, for the checks below
+  logic [1:0] next_reads_q;
+  logic [1:0] prev_reads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_reads_q <= '0;
+      prev_reads_q <= '0;
+    end else begin
+      next_reads_q <= {next_reads_q[0], next_req && !next_we};
+      prev_reads_q <= {prev_reads_q[0], prev_req && !prev_we};
+    end
+  end
+`endif
+
+  // the word that a read returns is on the port in the cycle after the RAM gives it
+  `ILA_ASSERT(a_next_registered, next_reads_q[1] |=> next_o == $past(next_rdata), clk_i, rst_ni)
+  `ILA_ASSERT(a_prev_registered, prev_reads_q[1] |=> prev_o == $past(prev_rdata), clk_i, rst_ni)
 
 endmodule

@@ -258,12 +258,12 @@ module ila_update_engine_move
           block_base_q  <= SPAN_W'(rule_rdata_i.base);
           block_count_q <= rule_rdata_i.count;
           block_new_q   <= chain_up_q ? target_q - rule_rdata_i.count : target_q;
-          inner_rule_q  <= chain_up_q ? prev_link_i.rule : next_link_i.rule;
-          inner_found_q <= chain_up_q ? prev_link_i.found : next_link_i.found;
         end
 
         MOVE_SHIFT: begin
           block_shift_q <= chain_up_q ? block_new_q - block_base_q : block_base_q - block_new_q;
+          inner_rule_q  <= chain_up_q ? prev_link_i.rule : next_link_i.rule;
+          inner_found_q <= chain_up_q ? prev_link_i.found : next_link_i.found;
         end
 
         // a block moved less than its length copies only its near end past its far end

@@ -71,8 +71,6 @@ module ila_update_engine_plan
   // walk
   logic walk_up_q;
   logic [RULE_W-1:0] block_rule_q;
-  logic [RULE_W-1:0] link_rule_q;
-  logic more_q;
   logic read_valid_q;
   logic data_valid_q;
   logic link_valid_q;
@@ -110,6 +108,7 @@ module ila_update_engine_plan
 
   logic gap_fits_q;
 
+  link_t link;
   logic step;
   logic [RULE_W-1:0] step_rule;
   logic step_up;
@@ -130,9 +129,13 @@ module ila_update_engine_plan
     return REACH_W'(position);
   endfunction
 
+  // The link word comes registered from the link tables and is used as it arrives, three cycles
+  // after its read. Another register here would make the walk four cycles a block.
+  assign link = walk_up_q ? next_link_i : prev_link_i;
+
   // walk control, the next block is read before the current one is costed, so a walk reads one
   // block past the end of its chain, which the stopped trackers ignore
-  assign walk_on = (state_q == PLAN_WALK) && link_valid_q && !stopping_q && more_q
+  assign walk_on = (state_q == PLAN_WALK) && link_valid_q && !stopping_q && link.found
                    && (|active_q) && !early_q;
   assign settled = !(|moved_q) && !(|counted_q);
   assign walk_end = (state_q == PLAN_WALK) && stopping_q && !read_valid_q && !data_valid_q
@@ -150,7 +153,7 @@ module ila_update_engine_plan
   always_comb begin
     state_d = state_q;
     step = 1'b0;
-    step_rule = link_rule_q;
+    step_rule = link.rule;
     step_up = walk_up_q;
 
     unique case (state_q)
@@ -348,8 +351,6 @@ module ila_update_engine_plan
     if (!rst_ni) begin
       walk_up_q <= 1'b0;
       block_rule_q <= '0;
-      link_rule_q <= '0;
-      more_q <= 1'b0;
       read_valid_q <= 1'b0;
       data_valid_q <= 1'b0;
       link_valid_q <= 1'b0;
@@ -389,13 +390,9 @@ module ila_update_engine_plan
         block_rule_q <= step_rule;
         stopping_q <= 1'b0;
       end
-      if (data_valid_q) begin
-        link_rule_q <= walk_up_q ? next_link_i.rule : prev_link_i.rule;
-        more_q <= walk_up_q ? next_link_i.found : prev_link_i.found;
-      end
       if ((state_q == PLAN_WALK) && link_valid_q && !walk_on) begin
         stopping_q <= 1'b1;
-        no_more_q <= !more_q;
+        no_more_q <= !link.found;
         stopped_early_q <= early_q;
       end
 
@@ -491,7 +488,7 @@ module ila_update_engine_plan
       start_i |-> region_lo_i < region_end_i && region_end_i <= SPAN_W'(NUM_ENTRIES) && region_lo_i[BANK_ADDR_W-1:0] == '0 && region_end_i[BANK_ADDR_W-1:0] == '0,
       clk_i, rst_ni)
   `ILA_ASSERT(a_step_spaced, step |-> !read_valid_q && !data_valid_q, clk_i, rst_ni)
-  `ILA_ASSERT(a_link_known, link_valid_q |-> !$isunknown(more_q), clk_i, rst_ni)
+  `ILA_ASSERT(a_link_known, link_valid_q |-> !$isunknown(link), clk_i, rst_ni)
   `ILA_ASSERT(a_pass_fits, state_q == PLAN_UP_END && second_pass_q |-> !retry, clk_i, rst_ni)
   // the region free count leaves the upward split room below the gap
   `ILA_ASSERT(a_down_take_fits, state_q == PLAN_DOWN_END && ran_out_q |-> $signed(reach_q[0])
