@@ -315,6 +315,14 @@ ready nine cycles after the previous grant when nothing stalls, well inside
 the 16 cycles between slots. Each part holds its last read word until it is
 read again, which the read-ahead relies on.
 
+The pattern and action of ``load_o`` come straight from one load register in
+the write stage, with no multiplexer after it. The register takes the mirror
+read word in the same cycle as the mover's copy register, and an insert's own
+entry together with the rule's action when the entry is taken. The copy
+register drives only the mirror write, because it is placed by the mirror's
+RAMs, far from the output pins. The bank and row of a load are small and are
+still selected by the write stage's state.
+
 Stages
 ~~~~~~
 

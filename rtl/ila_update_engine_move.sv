@@ -39,6 +39,7 @@ module ila_update_engine_move
     output logic                        mirror_write_o,
     output logic    [      ENTRY_W-1:0] mirror_write_position_o,
     output mirror_t                     mirror_write_data_o,
+    output logic                        copy_o,
 
     output logic       load_valid_o,
     input  logic       load_ready_i,
@@ -412,6 +413,7 @@ module ila_update_engine_move
   assign mirror_write_o = copy_fresh_q;
   assign mirror_write_position_o = copy_position_q;
   assign mirror_write_data_o = copy_data_q;
+  assign copy_o = copy_go;
 
   assign load_valid_o = copy_valid_q && !slot_open_q;
   assign load_o.bank = copy_bank_q;

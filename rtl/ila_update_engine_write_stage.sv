@@ -80,7 +80,6 @@ module ila_update_engine_write_stage
   logic own_valid_q;
   logic own_fresh_q;
   logic own_last_q;
-  tern_t own_pattern_q;
   logic [ENTRY_W-1:0] own_position_q;
   logic [BANK_SEL_W-1:0] own_bank_q;
   logic [BANK_ADDR_W-1:0] own_row_q;
@@ -89,7 +88,10 @@ module ila_update_engine_write_stage
   logic own_done_q;
   logic own_load_valid;
   logic own_slot_close;
-  slot_load_t own_load;
+
+  // load word
+  tern_t load_pattern_q;
+  logic [ACTION_W-1:0] load_action_q;
 
   // mirror
   logic mirror_read;
@@ -114,6 +116,7 @@ module ila_update_engine_write_stage
   logic move_mirror_write;
   logic [ENTRY_W-1:0] move_mirror_write_position;
   mirror_t move_mirror_write_data;
+  logic move_copy;
   logic move_load_valid;
   slot_load_t move_load;
   logic move_slot_valid;
@@ -153,7 +156,7 @@ module ila_update_engine_write_stage
     mirror_write_position = own_position_q;
     mirror_write_data.rule = plan_q.rule;
     mirror_write_data.action = plan_q.action;
-    mirror_write_data.pattern = own_pattern_q;
+    mirror_write_data.pattern = load_pattern_q;
     map_set_o = 1'b0;
     space_update_o = 1'b0;
     space_fill_o = block_q;
@@ -314,23 +317,27 @@ module ila_update_engine_write_stage
     end
   end
 
-  // wide data, no reset
+  // Pattern and action reach load_o from these flops only. They take the mirror read data in the
+  // cycle the mover's copy register does, because that register is placed by the mirror's RAMs,
+  // far from the output pins.
   always_ff @(posedge clk_i) begin
-    if (entry_take) begin
-      own_pattern_q <= entry_i;
+    if (move_copy) begin
+      load_pattern_q <= mirror_data.pattern;
+      load_action_q <= mirror_data.action;
+    end else if (entry_take) begin
+      load_pattern_q <= entry_i;
+      load_action_q <= plan_q.action;
     end
   end
-
-  assign own_load.bank = own_bank_q;
-  assign own_load.row = own_row_q;
-  assign own_load.pattern = own_pattern_q;
-  assign own_load.action = plan_q.action;
 
   assign owns_table_o = (state_q == WS_MOVE) || (state_q == WS_LINK) || (state_q == WS_BOOK);
   assign book_done_o = (state_q == WS_SETTLE);
   assign entry_ready_o = (state_q == WS_ENTRY) && (new_left_q != '0) && (!own_valid_q || load_take);
   assign load_valid_o = (state_q == WS_MOVE) ? move_load_valid : own_load_valid;
-  assign load_o = (state_q == WS_MOVE) ? move_load : own_load;
+  assign load_o.bank = (state_q == WS_MOVE) ? move_load.bank : own_bank_q;
+  assign load_o.row = (state_q == WS_MOVE) ? move_load.row : own_row_q;
+  assign load_o.pattern = load_pattern_q;
+  assign load_o.action = load_action_q;
   assign slot_valid_o = (state_q == WS_MOVE) ? move_slot_valid : slot_open_q;
   assign commit_valid_o = (state_q == WS_COMMIT) && cpl_room_i || move_commit_valid;
   assign own_commit.region = region_q;
@@ -395,6 +402,7 @@ module ila_update_engine_write_stage
       .mirror_write_o         (move_mirror_write),
       .mirror_write_position_o(move_mirror_write_position),
       .mirror_write_data_o    (move_mirror_write_data),
+      .copy_o                 (move_copy),
       .load_valid_o           (move_load_valid),
       .load_ready_i           (load_ready_i),
       .load_o                 (move_load),
@@ -419,6 +427,20 @@ module ila_update_engine_write_stage
       slot_banks_q <= slot_banks_q | bank_bit(load_o.bank);
     end
   end
+
+  // pattern and action as selected by state, for the load word check
+  tern_t own_pattern_q;
+  tern_t selected_pattern;
+  logic [ACTION_W-1:0] selected_action;
+
+  always_ff @(posedge clk_i) begin
+    if (entry_take) begin
+      own_pattern_q <= entry_i;
+    end
+  end
+
+  assign selected_pattern = (state_q == WS_MOVE) ? move_load.pattern : own_pattern_q;
+  assign selected_action = (state_q == WS_MOVE) ? move_load.action : plan_q.action;
 `endif
 
   // checks
@@ -438,6 +460,9 @@ module ila_update_engine_write_stage
 
   // own loads and slots
   `ILA_ASSERT_STABLE(a_load_stable, load_valid_o, load_ready_i, load_o, clk_i, rst_ni)
+  `ILA_ASSERT(a_load_word,
+              load_valid_o |-> load_o.pattern == selected_pattern
+              && load_o.action == selected_action, clk_i, rst_ni)
   `ILA_ASSERT(a_no_load_in_slot, !(load_valid_o && slot_valid_o), clk_i, rst_ni)
   `ILA_ASSERT(a_slot_held, slot_valid_o && !slot_ready_i |=> slot_valid_o, clk_i, rst_ni)
   `ILA_ASSERT(a_own_slot_size, 32'(slot_fill_q) < 32'(banks_q), clk_i, rst_ni)
