@@ -21,8 +21,8 @@ package ila_case_pkg;
   } rec_kind_e;
 
   // changes of a free count that a settle record names, met by the FULL decision of the next insert
-  localparam int SettleChanges = 4;
-  localparam string SettleNames[SettleChanges] = '{"insert", "delete", "freed", "other_region"};
+  localparam int SettleChanges = 6;
+  localparam string SettleNames[SettleChanges] = '{"insert", "delete", "freed", "other_region", "moves", "other_delete"};
 
   function automatic int settle_change(string name);
     foreach (SettleNames[i]) if (SettleNames[i] == name) return i;
@@ -147,10 +147,11 @@ package ila_case_pkg;
     // ready pattern of a pace record, high and low cycles in turn
     int           high;
     int           low;
-    // change of the free count that the command before this insert makes, and whether the insert needs
-    // one entry more than the count
+    // change of the free count that the command before this insert makes, whether the insert needs
+    // one entry more than the count, and the cycles from that command's last beat to the header offer
     int           settle = -1;
     bit           settle_over;
+    int           settle_gap = -1;
     case_record   earlier;
   endclass
 
@@ -302,15 +303,15 @@ package ila_case_pkg;
     endfunction
 
     // The model's completions must show the change that a settle record names: an insert or a delete
-    // done with OK just before, in the same region or for other_region in another, then OK at the exact
-    // free count or FULL one entry above it. A freed delete leaves exactly the insert's entries free, a
-    // plain delete leaves more.
+    // done with OK just before, in the same region or for other_region and other_delete in another, then OK
+    // at the exact free count or FULL one entry above it. A freed delete leaves exactly the insert's
+    // entries free, a plain delete leaves more, and a moves insert moves entries of other rules.
     local function void check_settle(case_record r);
       case_record b = r.earlier;
       int entries = int'(r.cpl[47:32]);
       int deleted;
-      bit other = r.settle == settle_change("other_region");
-      bit by_delete = r.settle inside {settle_change("delete"), settle_change("freed")};
+      bit other = r.settle inside {settle_change("other_region"), settle_change("other_delete")};
+      bit by_delete = r.settle inside {settle_change("delete"), settle_change("freed"), settle_change("other_delete")};
       if (b == null) begin
         fail("settle command without a command just before it");
         return;
@@ -326,6 +327,7 @@ package ila_case_pkg;
         fail("freed delete does not leave exactly the insert's entries free");
       if (r.settle == settle_change("delete") && entries <= deleted + int'(r.settle_over))
         fail("delete before a settle command leaves no other entry free");
+      if (r.settle == settle_change("moves") && b.cpl[63:48] == '0) fail("insert before a settle moves command moves no entry");
     endfunction
 
     function bit load(string path);
@@ -339,6 +341,7 @@ package ila_case_pkg;
       int pending_prompt = 0;
       int pending_settle = -1;
       bit pending_over;
+      int pending_gap = -1;
       bit cmd_next;
       bad = 0;
       lineno = 0;
@@ -396,6 +399,7 @@ package ila_case_pkg;
             pending_prompt = 0;
             r.settle = pending_settle;
             r.settle_over = pending_over;
+            r.settle_gap = pending_gap;
             pending_settle = -1;
             if (cmd_next) r.earlier = last_cmd;
             last_cmd = r;
@@ -464,10 +468,12 @@ package ila_case_pkg;
             continue;
           end
           "settle": begin
-            if (tokens.size() != 3 || settle_change(tokens[1]) < 0 || !(tokens[2] inside {"exact", "over"}))
-              fail("settle takes a change (insert, delete, freed or other_region) and exact or over");
+            if (!(tokens.size() inside {3, 4}) || settle_change(tokens[1]) < 0 || !(tokens[2] inside {"exact", "over"}))
+              fail("settle takes a change (insert, moves, delete, freed, other_region or other_delete), exact or over, and a gap");
             pending_settle = settle_change(tokens[1]);
             pending_over = tokens[2] == "over";
+            pending_gap = tokens.size() == 4 ? dec(tokens, 3) : -1;
+            if (tokens.size() == 4 && pending_gap < 1) fail("settle gap below one cycle");
             continue;
           end
           "sync": r.kind = REC_SYNC;
@@ -597,6 +603,7 @@ package ila_case_pkg;
     // command: its header, its first completion offer, and the cycles without a beat offered in between
     int           settle = -1;
     bit           settle_over;
+    int           settle_gap = -1;
     int           earlier_line;
     cmd_item      earlier;
     int           header_at = -1;

@@ -416,11 +416,177 @@ def case_full_settle(seed=SEED_FULL_SETTLE):
     return s
 
 
+# The sweep cases offer the aimed insert a set number of cycles after the last beat of the change, at every
+# gap up to past the offer of the change's completion, so that its FULL decision meets the change at every
+# cycle offset. A delete is completed about 20 cycles after its last beat, and an insert of one to three
+# entries that moves no block within about 200.
+SWEEP_ZONE = {0: 48, 1: 48, 2: 64, 3: 64}
+SWEEP_CHANGES = ("insert", "moves", "delete", "freed", "other_region", "other_delete")
+SWEEP_GAPS = {"insert": 200, "moves": 200, "other_region": 200, "delete": 64, "freed": 64, "other_delete": 64}
+SWEEP_LEAD = 3
+# the opener of a run leaves the expander before the change, so that no intake pause holds the aimed header
+SWEEP_OPEN = 64
+# the held port lasts past the aimed insert's decision, whatever the gap
+SWEEP_HOLD = 700
+SWEEP_TRIES = 40
+# the ports of each case, held or stalled from the start of every change, and its generator seed
+SWEEP_PORTS = {"full_sweep": ((), 0x5EED0705), "full_sweep_held": (("hold",), 0x5EED0706),
+               "full_sweep_stall": (("stall",), 0x5EED0707), "full_sweep_held_stall": (("hold", "stall"), 0x5EED0708)}
+
+
+def moving(s, profile, least, most):
+    """An insert of least to most entries into the region whose placement moves at least one block."""
+    twin = planned(s)
+    for _ in range(60):
+        size = s.rng.randint(least, most)
+        number = absent(s, twin, profile, SWEEP_ZONE[profile])
+        spec = Spec(profile, number, factored(s.rng, size, number))
+        outcome, _ = s.trial(spec)
+        if outcome.status == dev.ST_OK and outcome.moved and outcome.moves <= 240:
+            s.later_add(spec, dev.ST_OK)
+            return size
+    return None
+
+
+def restore(s):
+    """Inserts of zone sizes that leave every region full again, so that the zones keep small blocks."""
+    twin = planned(s)
+    for profile in FULL_REGIONS:
+        free = twin.free(profile)
+        while free:
+            size = min(free, s.rng.choice(ZONE_SIZES))
+            settled(s, profile, size, dev.ST_OK)
+            free -= size
+
+
+def sweep_cell(s, change, edge, gap, ports, profile, other):
+    """The release of zone blocks, then in a run of its own the change, the aimed insert gap cycles after the
+    change's last beat and the inserts that fill the regions again. False when the zone has no blocks that
+    fit the cell."""
+    most = SETTLE_MOST - (edge == "over")
+    if change in ("insert", "moves"):
+        blocks = zone_blocks(s, profile, most)
+        pairs = [(a, b) for a in blocks for b in blocks if a[0] < b[0] and a[1] + b[1] <= most]
+        if not pairs:
+            return False
+        chosen = s.rng.choice(pairs)
+        for number, _ in chosen:
+            s.later_remove(profile, number)
+        freed = chosen[0][1] + chosen[1][1]
+    elif change == "delete":
+        blocks = zone_blocks(s, profile, most - 1)
+        pairs = [(a, b) for a in blocks for b in blocks if a[0] != b[0] and a[1] + b[1] <= most]
+        if not pairs:
+            return False
+        first, second = s.rng.choice(pairs)
+        s.later_remove(profile, first[0])
+        freed = first[1] + second[1]
+    elif change == "freed":
+        chosen = zone_blocks(s, profile, most)
+        if not chosen:
+            return False
+    else:
+        freed = release(s, profile, 1, most, pair=False)
+        if freed is None:
+            return False
+        if change == "other_region":
+            opposite = release(s, other, 2, SETTLE_MOST)
+            if opposite is None:
+                del s.steps[:]
+                return False
+    s.run(sweep=False)
+
+    for port in ports:
+        s.later_port(port, gap + SWEEP_HOLD)
+    s.later_port("idle", SWEEP_OPEN)
+    if change == "insert":
+        lead = s.rng.randint(1, min(SWEEP_LEAD, freed - 1))
+        settled(s, profile, lead, dev.ST_OK)
+        freed -= lead
+    elif change == "moves":
+        largest = max(count for _, count in chosen)
+        if largest + 1 > freed - 1:
+            lead = None
+        else:
+            lead = moving(s, profile, largest + 1, freed - 1)
+        if lead is None:
+            # no insert between the holes moves a block, so the freed entries are filled again at once
+            del s.steps[:]
+            settled(s, profile, freed, dev.ST_OK)
+            s.run(sweep=False)
+            return False
+        freed -= lead
+    elif change == "delete":
+        s.later_remove(profile, second[0])
+    elif change == "freed":
+        freed = release(s, profile, 1, most, pair=False)
+    elif change == "other_region":
+        settled(s, other, s.rng.randint(1, min(SWEEP_LEAD, opposite)), dev.ST_OK)
+    else:
+        victims = zone_blocks(s, other, SETTLE_MOST)
+        s.later_remove(other, s.rng.choice(victims)[0])
+    s.later_settle(change, edge, gap)
+    s.tally[(change, edge)] = s.tally.get((change, edge), 0) + 1
+    if edge == "exact":
+        settled(s, profile, freed, dev.ST_OK)
+    else:
+        settled(s, profile, freed + 1, dev.ST_FULL)
+    restore(s)
+    s.run(sweep=False)
+    for profile in FULL_REGIONS:
+        if s.writer.device.free(profile):
+            raise AssertionError("profile %d left with free entries" % profile)
+    return True
+
+
+def case_full_sweep(name, gaps=None):
+    ports, seed = SWEEP_PORTS[name]
+    s = HazardScenario("FULL decided at every cycle offset after a change of a free count, ports %s" % (
+        " and ".join(ports) if ports else "free"), seed)
+    w = s.writer
+    rng = s.rng
+    s.tally = {}
+    s.layout(FULL_REGIONS)
+    for profile in FULL_REGIONS:
+        low, high = bounds_of(FULL_REGIONS, profile)
+        base = low
+        for size in fill_sizes(high + 1 - SWEEP_ZONE[profile] - low):
+            s.add(Spec(profile, base + size // 2, shaped(size, base)))
+            base += size
+        room = SWEEP_ZONE[profile]
+        while room:
+            size = min(room, rng.choice(ZONE_SIZES))
+            s.add(Spec(profile, base + size // 2, shaped(size, base)))
+            base += size
+            room -= size
+    w.sync()
+
+    cells = [(change, edge, gap) for change in SWEEP_CHANGES for edge in EDGES
+             for gap in range(1, (gaps or SWEEP_GAPS[change]) + 1)]
+    rng.shuffle(cells)
+    for turn, (change, edge, gap) in enumerate(cells):
+        if turn % 100 == 0:
+            w.comment("cell %d" % turn)
+        for _ in range(SWEEP_TRIES):
+            profile, other = rng.sample(sorted(FULL_REGIONS), 2)
+            if sweep_cell(s, change, edge, gap, ports, profile, other):
+                break
+        else:
+            raise AssertionError("no region fits a %s %s cell at turn %d" % (change, edge, turn))
+    glance(s, list(s.specs.values()), 4)
+    w.comment("aimed inserts by change and edge, %s" % ", ".join(
+        "%s %s %d" % (change, edge, s.tally.get((change, edge), 0)) for change in SWEEP_CHANGES for edge in EDGES))
+    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_CMD_REFUSED, dev.REG_MOVES):
+        w.rd(address)
+    return s
+
+
 CASES = {
     "full_edge": case_full_edge,
     "full_edge_gaps": lambda seed=SEED_FULL_EDGE_GAPS: case_full_edge(seed, gaps=True),
     "full_settle": case_full_settle,
 }
+CASES.update({name: (lambda name=name: case_full_sweep(name)) for name in SWEEP_PORTS})
 
 cases.CASES.update(CASES)
 

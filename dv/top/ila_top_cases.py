@@ -628,9 +628,9 @@ class HazardScenario(OverlapScenario):
     def later_port(self, kind, cycles):
         self.steps.append((kind, cycles, None))
 
-    def later_settle(self, change, edge):
+    def later_settle(self, change, edge, gap=None):
         """Mark the next command as a FULL decision on a free count that the command before it changed."""
-        self.steps.append(("settle", (change, edge), None))
+        self.steps.append(("settle", (change, edge) if gap is None else (change, edge, gap), None))
 
     def packed(self, profile, first, last, step, size, start=None, variant=0):
         """Blocks of one size every step rule numbers over a range."""

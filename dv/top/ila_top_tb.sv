@@ -226,6 +226,18 @@ module ila_top_tb;
   int            settle_high[SettleChanges][2][3];
   int            settle_next[SettleChanges][2];
   bit            settle_bins_needed;
+  // settle inserts offered a set gap after the last beat before them: the gaps at which the header was
+  // taken, the headers that the block held past their gap, and the header and own completion offer placed
+  // against the offer of the change's completion
+  localparam int SweepGapMost = 512;
+  bit            sweep_bins_needed;
+  int            sweep_gaps[SettleChanges][2];
+  int            sweep_seen[SettleChanges][2];
+  bit            sweep_taken[SettleChanges][2][SweepGapMost + 1];
+  int            sweep_late[SettleChanges][2];
+  int            sweep_after[SettleChanges][2];
+  int            sweep_low[SettleChanges][2][2];
+  int            sweep_high[SettleChanges][2][2];
 
   // write slots seen at the lookup port, against the model's count of each window
   int            slot_count;
@@ -280,11 +292,24 @@ module ila_top_tb;
   endfunction
 
   function automatic void count_settle(cmd_item c);
-    logic [1:0] change = 2'(c.settle);
+    logic [2:0] change = 3'(c.settle);
     int over = int'(c.settle_over);
     int span[3];
     settle_total++;
     settle_seen[change][over]++;
+    if (c.settle_gap > 0 && c.earlier != null && c.earlier.last_beat >= 0 && c.earlier.offered_at >= 0) begin
+      automatic int gap = c.header_at - c.earlier.last_beat;
+      automatic int place[2] = '{c.header_at - c.earlier.offered_at, c.offered_at - c.earlier.offered_at};
+      if (gap <= SweepGapMost) sweep_taken[change][over][gap] = 1'b1;
+      if (c.settle_gap > sweep_gaps[change][over]) sweep_gaps[change][over] = c.settle_gap;
+      if (gap != c.settle_gap) sweep_late[change][over]++;
+      if (place[0] > 0) sweep_after[change][over]++;
+      foreach (place[k]) begin
+        if (sweep_seen[change][over] == 0 || place[k] < sweep_low[change][over][k]) sweep_low[change][over][k] = place[k];
+        if (sweep_seen[change][over] == 0 || place[k] > sweep_high[change][over][k]) sweep_high[change][over][k] = place[k];
+      end
+      sweep_seen[change][over]++;
+    end
     if (c.earlier == null || c.earlier.offered_at < 0 || c.idle_cycles != 0) return;
     span = '{c.header_at - c.earlier.last_beat, c.header_at - c.earlier.offered_at, c.offered_at - c.earlier.offered_at};
     if (verbose)
@@ -348,6 +373,7 @@ module ila_top_tb;
   int      cmd_beat;
   int      cmd_wait;
   int      cmd_epoch;
+  int      cmd_done_at = -1;
   always @(posedge clk) begin
     automatic bit moved = cmd_tvalid && cmd_tready;
     if (cmd_epoch != epoch) begin
@@ -357,12 +383,18 @@ module ila_top_tb;
       moved = 1'b1;
     end else if (moved) begin
       cmd_beat++;
-      if (cmd_beat == cmd_cur.beats.size()) cmd_cur = null;
+      if (cmd_beat == cmd_cur.beats.size()) begin
+        cmd_done_at = now;
+        cmd_cur = null;
+      end
       cmd_wait = (cmd_cur != null && cmd_cur.gate >= 0) ? 0 : pick_gap();
     end
     if (cmd_tvalid && !moved) begin
       // held until the transfer
     end else begin
+      // a gate one cycle short of the gap, because the header is offered in the cycle after the gate
+      if (cmd_cur == null && cmd_queue.size() != 0 && cmd_queue[0].settle_gap > 0 && cmd_queue[0].gate < 0)
+        cmd_queue[0].gate = cmd_done_at + cmd_queue[0].settle_gap - 1;
       if (cmd_cur == null && cmd_queue.size() != 0 && cmd_queue[0].gate >= 0) begin
         if (now >= cmd_queue[0].gate) begin
           cmd_cur = cmd_queue.pop_front();
@@ -1564,6 +1596,7 @@ module ila_top_tb;
     c.commit_changes = r.commit_changes;
     c.settle = r.settle;
     c.settle_over = r.settle_over;
+    c.settle_gap = r.settle_gap;
     c.earlier_line = r.earlier != null ? r.earlier.line : -1;
     return c;
   endfunction
@@ -1631,6 +1664,8 @@ module ila_top_tb;
   function automatic void report_settle();
     bit missed = 1'b0;
     for (int change = 0; change < SettleChanges; change++) begin
+      // moves and other_delete are named only by the sweep cases
+      if (change >= 4 && settle_seen[change][0] + settle_seen[change][1] == 0) continue;
       for (int over = 0; over < 2; over++) begin
         $display("%s", $sformatf({"measure settle %s %s: %0d of %0d inserts with no idle cycle after the command",
                                   " before, header taken %0d to %0d cycles after its last beat and %0d to %0d cycles",
@@ -1646,6 +1681,41 @@ module ila_top_tb;
     end
     if (settle_bins_needed && missed) begin
       $display("settle inserts: a change and edge above was never reached");
+      targets_missed++;
+    end
+    report_sweep();
+  endfunction
+
+  // With +settle_sweep every change and edge must have its header taken at every gap from 1 to the largest
+  // gap that its records ask for.
+  function automatic void report_sweep();
+    bit missed = 1'b0;
+    for (int change = 0; change < SettleChanges; change++) begin
+      for (int over = 0; over < 2; over++) begin
+        automatic int taken = 0;
+        automatic int first_missing = 0;
+        if (sweep_seen[change][over] == 0) begin
+          if (sweep_bins_needed) missed = 1'b1;
+          continue;
+        end
+        for (int gap = 1; gap <= sweep_gaps[change][over]; gap++) begin
+          if (sweep_taken[change][over][gap]) taken++;
+          else if (first_missing == 0) first_missing = gap;
+        end
+        $display("%s", $sformatf({"measure settle sweep %s %s: headers taken at %0d of gaps 1 to %0d after the last",
+                                  " beat before%s, %0d inserts, %0d held past their gap, header %0d to %0d cycles from",
+                                  " the offer of the change's completion and %0d after it, own completion offered %0d",
+                                  " to %0d cycles after that offer (make test-%s)"}, SettleNames[change],
+                                 over != 0 ? string'("over") : string'("exact"), taken, sweep_gaps[change][over],
+                                 first_missing != 0 ? $sformatf(", first missing %0d", first_missing) : string'(""),
+                                 sweep_seen[change][over], sweep_late[change][over], sweep_low[change][over][0],
+                                 sweep_high[change][over][0], sweep_after[change][over], sweep_low[change][over][1],
+                                 sweep_high[change][over][1], test_name));
+        if (taken != sweep_gaps[change][over]) missed = 1'b1;
+      end
+    end
+    if (sweep_bins_needed && missed) begin
+      $display("settle sweep: a change and edge missed a gap or had no insert");
       targets_missed++;
     end
   endfunction
@@ -1698,6 +1768,7 @@ module ila_top_tb;
     cpl_bins_needed = $test$plusargs("cpl_bins");
     reset_bins_needed = $test$plusargs("reset_bins");
     settle_bins_needed = $test$plusargs("settle_bins");
+    sweep_bins_needed = $test$plusargs("settle_sweep");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
     void'($value$plusargs("spaced_min=%d", spaced_min));
@@ -1967,7 +2038,7 @@ module ila_top_tb;
     $display("measure latency of every result: %0d at %0d cycles, %0d later behind a result-port stall, longest %0d (make test-%s)",
              total_on_time, LookupLatency, total_after_stall, latency_longest, test_name);
     if (stress_check) report_stress();
-    if (settle_bins_needed || settle_total != 0) report_settle();
+    if (settle_bins_needed || settle_total != 0 || sweep_bins_needed) report_settle();
     report_queues();
     $display("measure simulated %0d cycles (make test-%s)", now, test_name);
     if (targets_missed != 0)

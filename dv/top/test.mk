@@ -236,6 +236,24 @@ TOP_ARGS_full_edge_gaps := +always_ready +cycle_limit=420000
 TOP_SEED_full_settle := 94
 TOP_ARGS_full_settle := +always_ready +settle_bins +cycle_limit=700000
 
+# the aimed insert offered at every gap after the last beat of the change, up to past the change's completion,
+# for six kinds of change, with the completion port held, the result port stalled, both or neither. Each run
+# fails unless every change and edge has its header taken at every gap.
+SWEEP_CASES := full_sweep full_sweep_held full_sweep_stall full_sweep_held_stall
+TOP_CASES += $(SWEEP_CASES)
+TOP_TESTS += $(addprefix top_,$(SWEEP_CASES))
+TESTS += $(addprefix top_,$(SWEEP_CASES))
+$(foreach case,$(SWEEP_CASES),$(eval TOP_GEN_$(case) := dv/top/ila_full_cases.py))
+TOP_SEED_full_sweep := 95
+TOP_SEED_full_sweep_held := 96
+TOP_SEED_full_sweep_stall := 97
+TOP_SEED_full_sweep_held_stall := 98
+# each run has a cycle limit of about three times its length
+TOP_ARGS_full_sweep := +always_ready +settle_sweep +cycle_limit=5500000
+TOP_ARGS_full_sweep_held := +always_ready +settle_sweep +cycle_limit=6300000
+TOP_ARGS_full_sweep_stall := +always_ready +settle_sweep +cycle_limit=6200000
+TOP_ARGS_full_sweep_held_stall := +always_ready +settle_sweep +cycle_limit=6500000
+
 $(TOP_SIM): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(MODEL_F) \

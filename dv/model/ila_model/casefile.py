@@ -218,10 +218,14 @@ class CaseWriter:
         count commands in progress."""
         self.lines.append("prompt %d" % count)
 
-    def settle(self, change, edge):
+    def settle(self, change, edge, gap=None):
         """The next command is an insert whose FULL decision reads a free count that the command before it
-        changed, at the exact free count or one entry above it."""
-        self.lines.append("settle %s %s" % (change, edge))
+        changed, at the exact free count or one entry above it. With a gap, its header is offered that many
+        cycles after the last beat of the command before."""
+        if gap is None:
+            self.lines.append("settle %s %s" % (change, edge))
+        else:
+            self.lines.append("settle %s %s %d" % (change, edge, gap))
 
     def cmd(self, beats):
         self._before_traffic()
