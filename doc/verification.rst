@@ -516,6 +516,29 @@ records of their case file.
        change. Fourteen rounds of the eight pairs of change and edge run in
        a random order, one to three cells back to back, with keys of every
        command's rules offered in every cycle as in ``full_edge``.
+   * - ``full_sweep``
+     - The FULL check made at every cycle offset after a free count changes
+       (`FULL decisions at every offset`_). The regions are those of
+       ``full_edge`` with zones of 48, 48, 64 and 64 positions, full between
+       cells. In each cell one change is followed by an insert of exactly the
+       free entries or of one more, whose header is offered a set gap after
+       the last beat of the change. The changes are an insert of one to
+       three entries into the same region, an insert there that moves
+       blocks, a delete in a region that already has free entries, the
+       delete of a block whose size the insert needs, an insert into another
+       region and a delete in another region. The gap takes every value
+       from 1 to 200 cycles after an insert and from 1 to 64 after a delete,
+       with both edges, in a random order. Keys of every command's rules
+       are offered in every cycle.
+   * - ``full_sweep_held``
+     - The cells of ``full_sweep`` on another seed, with the completion port
+       held for the gap plus 700 cycles from the start of the change's run
+   * - ``full_sweep_stall``
+     - The cells of ``full_sweep`` on another seed, with the result port
+       stalled in the same cycles
+   * - ``full_sweep_held_stall``
+     - The cells of ``full_sweep`` on another seed, with the completion port
+       held and the result port stalled in the same cycles
 
 In every case the top-level testbench also checks, cycle by cycle, what the
 interface specification fixes at the ports:
@@ -751,6 +774,113 @@ the case under random gaps and ready reached fewer inserts of every pair,
 for example 9 of 14 for ``freed over``. The case has not been run on a copy
 of the RTL whose free count is registered one cycle late, so it is not
 known whether it catches that fault.
+
+FULL decisions at every offset
+------------------------------
+
+A FULL decision on a free count that misses the last change can be seen at
+the ports. Commands take effect one at a time in arrival order, so an insert
+whose entry count lies between the free count before the change and the one
+after it gets the wrong status. After an insert into the same region, an
+insert of one entry more than the free count completes OK where the model
+gives FULL. After a delete, an insert of exactly the free count is refused
+FULL where the model gives OK. The completion shows either, and so do the
+lookups of the rule and the occupied entries of ``STATUS`` afterwards. A
+change in another region leaves the free count of the insert's region as it
+was, so only a decision on the wrong region's count would show there. The
+ports do not show in which cycle the block changes a count or reads it, so
+the sweep cases move the insert's header one cycle at a time across the
+change.
+
+A ``settle`` record may name a gap as its third field. The testbench then
+offers the insert's header exactly that many cycles after the last beat of
+the command before it, and counts the gaps at which the header was taken. A
+header that the block holds past its gap is counted apart. The sweep cases
+add two changes to the ``settle`` record: ``moves``, an insert into the same
+region that must move entries of other rules, and ``other_delete``, a delete
+completed OK in another region. Under ``+settle_sweep`` a run fails unless
+each of the twelve pairs of change and edge has its header taken at every
+gap from 1 to the largest gap of its records.
+
+Each cell first deletes the zone blocks that it needs and lets the block
+drain. The change then runs with its own lookups, after the refused delete
+that opens every run and 64 idle cycles, so that this delete has left the
+rule expander and no intake pause holds the aimed header. The aimed insert
+follows at its gap, and inserts of 2 to 12 entries fill every region again.
+In ``full_sweep_held`` and ``full_sweep_held_stall`` the completion port is
+held, and in ``full_sweep_stall`` and ``full_sweep_held_stall`` the result
+port is stalled, for the gap plus 700 cycles from the opening delete.
+
+.. list-table:: Reach of ``make test-top_full_sweep`` on the current RTL, 1,847,137 cycles
+   :header-rows: 1
+
+   * - Change
+     - Gaps taken, each edge
+     - Header from the offer of the change's completion
+     - Headers after that offer, exact and over
+   * - ``insert``
+     - 1 to 200
+     - -417 to 150
+     - 48, 50
+   * - ``moves``
+     - 1 to 200
+     - -915 to 38
+     - 1, 1
+   * - ``delete``
+     - 1 to 64
+     - -12 to 51
+     - 51, 51
+   * - ``freed``
+     - 1 to 64
+     - -12 to 51
+     - 51, 51
+   * - ``other_region``
+     - 1 to 200
+     - -468 to 151
+     - 52, 44
+   * - ``other_delete``
+     - 1 to 64
+     - -12 to 51
+     - 51, 51
+
+No header was held past its gap. A delete's completion is offered 13 cycles
+after its last beat, so the sweep runs 51 cycles past it. An insert that
+moves blocks completes later than 200 cycles after its last beat in all but
+two cells, so its sweep stops before the completion and does not reach every
+offset after it. ``make test-top_full_sweep_stall``,
+``make test-top_full_sweep_held`` and ``make test-top_full_sweep_held_stall``
+took every gap of every pair as well, with no header held past its gap, in
+2,046,877, 2,078,468 and 2,138,313 cycles. With the completion port held,
+the port shows the change's completion only once the hold ends, so the spans
+from its offer say nothing there.
+
+The four sweep cases were run by hand, outside any make target, on a copy of
+the RTL with row ``f217`` applied, which settles the free counts for two
+cycles instead of four. Each run was stopped by ``a_full_of_count`` in cycle
+296, during the fill of the regions. With the error limit raised
+(``+verilator+error+limit+100000``) every run passed every check of the
+testbench, while ``a_full_of_count`` fired 2,278 times in ``full_sweep``,
+2,406 in ``full_sweep_held``, 2,258 in ``full_sweep_stall`` and 2,433 in
+``full_sweep_held_stall``. Every count that the runs print, down to the cycles
+of the longest completion and intake pause and the spans of every sweep pair,
+equals that of the unchanged RTL. The log of ``full_sweep`` with ``+verbose``,
+which prints every transfer on every port with its cycle, was taken by hand on
+both copies and is the same line for line (2,092,255 lines), so the fault
+changed no decision and no cycle that the ports show. None of the inserts that
+a stale count would change, those one entry over after an insert into their
+region and those of exactly the free count after a delete, was decided on it.
+A stale flag can only show at the ports through a decision that reads it, and
+the interface specification fixes neither the cycle of a count change nor that
+of the read. No cell of the four cases made the block read the flag in a cycle
+in which the fault leaves it stale, so ``f217`` is caught by
+``a_full_of_count`` and by no check of the ports.
+
+A FULL fault that changes a decision does show in the sweep. ``full_sweep``
+on a copy with row ``f218`` applied, which takes an insert one entry larger
+than the free count, was stopped by ``a_full_of_count`` in cycle 33,190. With
+the error limit raised, the completion check failed in cycle 67,303 on an
+insert of nine entries that completed OK where the model gives FULL. Both
+runs were made by hand, outside any make target.
 
 Top-level churn stress
 ----------------------
@@ -2273,7 +2403,8 @@ testbench went on past the assertions.
        FULL flag is read (``ila_update_engine_space``)
      - ``top_full_settle``
      - Killed by ``a_full_of_count``. With the run held past it, every port
-       check passed, so the testbench alone does not catch it.
+       check passed, so the testbench alone does not catch it. The sweep
+       cases of `FULL decisions at every offset`_ pass on it as well.
    * - ``f218``
      - The FULL check accepts an insert one entry larger than the free
        entries of its region (``ila_update_engine_space``)
