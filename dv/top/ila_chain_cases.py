@@ -132,9 +132,8 @@ def chain_turn(s, profile, site, title, items, shortfall, downs, ups, variant):
     return {spec.number for spec in specs} | {new.number}
 
 
-def case_chain_order(seed=SEED_CHAIN_ORDER):
-    s = HazardScenario("move chains on both sides of the gap and on one side, each moved block looked up "
-                       "between its commit change and the next", seed)
+def turns_case(title, seed, turn, layouts):
+    s = HazardScenario(title, seed)
     w = s.writer
     s.layout(CHAIN_REGIONS)
     for profile in CHAIN_REGIONS:
@@ -143,11 +142,16 @@ def case_chain_order(seed=SEED_CHAIN_ORDER):
     w.sync()
     for profile in CHAIN_REGIONS:
         site = set()
-        for turn, layout in enumerate(CHAIN_LAYOUTS):
-            site = chain_turn(s, profile, site, *layout, variant=10 * turn + profile)
+        for index, layout in enumerate(layouts):
+            site = turn(s, profile, site, *layout, variant=10 * index + profile)
     for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
         w.rd(address)
     return s
+
+
+def case_chain_order(seed=SEED_CHAIN_ORDER):
+    return turns_case("move chains on both sides of the gap and on one side, each moved block looked up "
+                      "between its commit change and the next", seed, chain_turn, CHAIN_LAYOUTS)
 
 
 SEED_NEIGHBOUR_MOVES = 0x5EED0602
@@ -377,31 +381,17 @@ def neighbour_turn(s, profile, site, title, layout, steps, variant):
     return {spec.number for spec in fillers} | {spec.number for spec in present}
 
 
-def neighbour_case(title, turns, seed):
-    s = HazardScenario(title, seed)
-    w = s.writer
-    s.layout(CHAIN_REGIONS)
-    for profile in CHAIN_REGIONS:
-        low, high = bounds_of(CHAIN_REGIONS, profile)
-        pack(s, profile, low, fill_sizes(high + 1 - SITE - low), 40 * profile)
-    w.sync()
-    for profile in CHAIN_REGIONS:
-        site = set()
-        for turn, layout in enumerate(turns):
-            site = neighbour_turn(s, profile, site, *layout, variant=10 * turn + profile)
-    for address in (dev.REG_STATUS, dev.REG_CMD_OK, dev.REG_MOVES):
-        w.rd(address)
-    return s
 
 
 def case_neighbour_moves(seed=SEED_NEIGHBOUR_MOVES):
-    return neighbour_case("blocks moved up and down right after both of their neighbours were deleted, each moved "
-                          "block looked up between its commit change and the next", NEIGHBOUR_MOVES, seed)
+    return turns_case("blocks moved up and down right after both of their neighbours were deleted, each moved "
+                      "block looked up between its commit change and the next", seed, neighbour_turn,
+                      NEIGHBOUR_MOVES)
 
 
 def case_neighbour_inserts(seed=SEED_NEIGHBOUR_INSERTS):
-    return neighbour_case("inserts beside a rule that the command before or after them deletes, with the keys of "
-                          "every changed rule looked up in every cycle", NEIGHBOUR_INSERTS, seed)
+    return turns_case("inserts beside a rule that the command before or after them deletes, with the keys of "
+                      "every changed rule looked up in every cycle", seed, neighbour_turn, NEIGHBOUR_INSERTS)
 
 
 CASES = {

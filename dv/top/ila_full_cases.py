@@ -363,26 +363,30 @@ def cell(s, change, edge, profile, other, paced):
     return True
 
 
+def fill_around(s, zones):
+    s.layout(FULL_REGIONS)
+    for profile in FULL_REGIONS:
+        low, high = bounds_of(FULL_REGIONS, profile)
+        base = low
+        for size in fill_sizes(high + 1 - zones[profile] - low):
+            s.add(Spec(profile, base + size // 2, shaped(size, base)))
+            base += size
+        room = zones[profile]
+        while room:
+            size = min(room, s.rng.choice(ZONE_SIZES))
+            s.add(Spec(profile, base + size // 2, shaped(size, base)))
+            base += size
+            room -= size
+    s.writer.sync()
+
+
 def case_full_settle(seed=SEED_FULL_SETTLE):
     s = HazardScenario("FULL decided on a free count that the command just before changed, headers back to back",
                        seed)
     w = s.writer
     rng = s.rng
     s.tally = {}
-    s.layout(FULL_REGIONS)
-    for profile in FULL_REGIONS:
-        low, high = bounds_of(FULL_REGIONS, profile)
-        base = low
-        for size in fill_sizes(high + 1 - SETTLE_ZONE[profile] - low):
-            s.add(Spec(profile, base + size // 2, shaped(size, base)))
-            base += size
-        room = SETTLE_ZONE[profile]
-        while room:
-            size = min(room, rng.choice(ZONE_SIZES))
-            s.add(Spec(profile, base + size // 2, shaped(size, base)))
-            base += size
-            room -= size
-    w.sync()
+    fill_around(s, SETTLE_ZONE)
 
     # the cells of each round in a random order, one to three of them back to back in a run
     turn = 0
@@ -546,20 +550,7 @@ def case_full_sweep(name, gaps=None):
     w = s.writer
     rng = s.rng
     s.tally = {}
-    s.layout(FULL_REGIONS)
-    for profile in FULL_REGIONS:
-        low, high = bounds_of(FULL_REGIONS, profile)
-        base = low
-        for size in fill_sizes(high + 1 - SWEEP_ZONE[profile] - low):
-            s.add(Spec(profile, base + size // 2, shaped(size, base)))
-            base += size
-        room = SWEEP_ZONE[profile]
-        while room:
-            size = min(room, rng.choice(ZONE_SIZES))
-            s.add(Spec(profile, base + size // 2, shaped(size, base)))
-            base += size
-            room -= size
-    w.sync()
+    fill_around(s, SWEEP_ZONE)
 
     cells = [(change, edge, gap) for change in SWEEP_CHANGES for edge in EDGES
              for gap in range(1, (gaps or SWEEP_GAPS[change]) + 1)]
