@@ -2459,7 +2459,11 @@ those of these runs. A later run of ``make faults-top MUTANT_JOBS=2`` on all
 28 rows, on the RTL with the slot markers registered in the write slots, the
 plan stage's search outputs taken from registers and the expander buffer's
 read selects registered, killed 27 rows and waived ``f110``, in 582 s and
-1,111 s of processor time, beside two layouts.
+1,111 s of processor time, beside two layouts. A run of
+``make faults-top MUTANT_JOBS=2`` on all 30 rows, on the RTL with the write
+ports of the write slots, the write stage's load word and the link read data
+registered, killed 29 rows and waived ``f110``, in 968 s and 1,653 s of
+processor time, beside two layouts.
 
 Row ``f209`` names ``intake_beats`` because it is the one test that checks the
 beats after the header of a fourth command in progress. Row ``f205`` names
@@ -2539,7 +2543,7 @@ fails on a row that matches no point.
 
 The figures below come from ``make coverage`` in the CI run on the current
 RTL. Every line and branch point of the RTL was covered and every cover point
-was hit, with 14 points excluded by 13 rows of the exclusion file, and all 81
+was hit, with 14 points excluded by 13 rows of the exclusion file, and all 96
 tests passed.
 
 .. list-table:: Points covered per RTL file, ``make coverage``
@@ -2603,8 +2607,8 @@ tests passed.
      - 2/2
      - 6/6
    * - ``ila_update_engine_links.sv``
-     - 2/2
-     - 12/12
+     - 4/4
+     - 14/14
    * - ``ila_update_engine_map.sv``
      - 16/16
      - 32/32
@@ -2616,7 +2620,7 @@ tests passed.
      - 4/4
    * - ``ila_update_engine_plan.sv``
      - 31/31
-     - 60/60
+     - 56/56
    * - ``ila_update_engine_plan_stage.sv``
      - 28/28
      - 32/32
@@ -2624,14 +2628,14 @@ tests passed.
      - 13/13
      - 17/17
    * - ``ila_update_engine_write_stage.sv``
-     - 23/23
-     - 50/50
+     - 25/25
+     - 58/58
    * - ``ila_write_slots.sv``
-     - 11/11
+     - 12/12
      - 28/28
    * - All
-     - 482/482
-     - 638/638
+     - 487/487
+     - 644/644
 
 ``make coverage`` is the instrumented run of the whole test list followed by
 the report. It prints the same pass and fail count as ``make test`` and can

@@ -162,19 +162,20 @@ and OpenROAD.
 
 `.ci/run` was run on a fresh clone of the current testbench and RTL with an
 empty HOME, on all eight cores of a machine that was also running two unit
-layouts on four threads each. It passed in 853 s (14 minutes), with all 90
-tests passing and every line, branch and cover point of the RTL covered. The
-coverage run, which builds and runs every test, sets the time.
+layouts on four threads each, the gate-level run and a formal proof. It passed
+in 1,844 s (31 minutes), with all 96 tests passing and every line, branch and
+cover point of the RTL covered. The coverage run, which builds and runs every
+test, sets the time.
 
 | Stage | Time |
 |---|---|
-| lint | 5 s |
-| elab | 58 s |
-| `make formal-ci` | 64 s |
-| mutants | 160 s |
-| `make gls-rtl` | 15 s |
-| coverage run | 551 s |
-| Total | 853 s |
+| lint | 10 s |
+| elab | 96 s |
+| `make formal-ci` | 200 s |
+| mutants | 316 s |
+| `make gls-rtl` | 29 s |
+| coverage run | 1,187 s |
+| Total | 1,844 s |
 
 `make formal-ci` proves the four bounded ordering tasks a few cycles short of
 the depths of `make formal`, and leaves the atomicity task and the 8-bit
@@ -290,11 +291,11 @@ CI run above:
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 482/482 line points, 638/638 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 487/487 line points, 644/644 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 853 s on eight cores beside two layouts | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 1,844 s on eight cores beside two layouts, the gate-level run and a proof | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+505.7 ps inside the block), and the layout results below, where five of the 21 units miss setup at WC by 14.7 to 86.6 ps | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+716.8 ps inside the block), and the layout results below, where five of the 21 units miss setup at WC by 14.7 to 86.6 ps | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -319,10 +320,13 @@ them held while the CI run above had the machine. By process time the longest
 tasks were the 8-bit expansion proofs of CGFE at chunk 1 (2,571 s), SRGE
 (2,510 s) and prefix (1,079 s), then the atomicity task (710 s) and the order
 task (497 s). The eleven ordering tasks were run again after the last stage of
-each slot-marker chain moved into the write slots, and passed. The rule
-expander's buffer has since registered its read selects, and the 8-bit
-expansion proofs of `make formal-expander` were not run again on it. The
-4-bit proofs of `make formal-ci` were, in the CI run above, and passed.
+each slot-marker chain moved into the write slots, and passed. The write
+slots have since registered their write ports, and of the ordering tasks only
+those of `make formal-ci` have been run on them. The five 8-bit expansion
+proofs outside CI were run again after the rule expander's buffer registered
+its read selects, and passed (by process time SRGE 3,683 s, CGFE at chunk 1
+3,283 s, prefix 1,741 s, CGFE at chunk 2 272 s and DIRPE at chunk 2 82 s,
+on a loaded machine).
 
 `make synth` maps the design to ASAP7 hierarchically. Every module above
 about 1,000 NAND2 equivalents stays a module of the netlist and ABC maps each
@@ -348,43 +352,45 @@ buffer tree (250 ps) and a 40 ps slew at both corners (`syn/sta.tcl`), and
 
 | Design | Cells | Area (um2) | RAM macros | TCAM macros | Worst setup slack at WC (ps) | Make target |
 |---|---|---|---|---|---|---|
-| `ila_top` | 440,855 | 409,702 | 104 | 8 | +100.0 | `make synth` |
+| `ila_top` | 465,753 | 413,171 | 104 | 8 | +100.0 | `make synth` |
 
-Yosys took 14.4 minutes at 1.9 GB alone on the machine, and OpenSTA about
-3 minutes beside two layouts. The area includes the 104 RAM macros
+Yosys took 30 minutes at 1.9 GB with no layout beside it but with
+simulations and proofs running, and OpenSTA about 6 minutes beside two
+layouts. The area includes the 104 RAM macros
 (3,354 um2 each): 76 for the entry mirror, 16 for the eight action parts and
 12 for the rule table and the link tables. The outputs of the block set the
 worst setup slack, and they do so by construction: each is budgeted at its
 arrival in this netlist plus the 200 ps crossing allowance of `make budgets`,
 so it keeps the 100 ps that the setup uncertainty does not take. Inside the
-block the worst setup path has +505.7 ps and runs through the reciprocal
-multiply of the update engine's mover. The worst path between two units has
-+827.4 ps and the worst path into a TCAM pin +1,616.1 ps.
+block the worst setup path has +716.8 ps and runs from the completion port's
+ready input into the event counters of the register block. The worst path
+between two units has +834.0 ps and the worst path into a TCAM pin
++1,686.9 ps.
 
 | Unit in `ila_top` | Worst setup WC (ps) | Worst hold WC (ps) | Worst hold BC (ps) |
 |---|---|---|---|
 | `u_search_arbiter` | +1,349.8 | +63.4 | +20.7 |
 | `u_key_builder` | +1,588.3 | +53.6 | +14.1 |
 | `u_match_resolver` | +1,390.2 | +64.3 | +20.7 |
-| `u_action_fetch` | +1,659.5 | +27.9 | -21.9 |
+| `u_action_fetch` | +1,659.6 | +27.9 | -21.9 |
 | `u_result_queue` | +1,328.0 | +84.0 | +30.9 |
 | `u_cmd_if` | +1,342.1 | +46.4 | +20.8 |
-| `u_rule_expander` | +990.7 | +53.5 | +13.8 |
-| `u_update_engine` | +505.7 | +27.7 | -22.0 |
-| `u_reg_block` | +740.9 | +22.9 | +17.1 |
+| `u_rule_expander` | +981.9 | +53.5 | +13.8 |
+| `u_update_engine` | +729.9 | +27.9 | -21.9 |
+| `u_reg_block` | +716.8 | +22.9 | +17.0 |
 | `u_commit_convert` | +866.1 | +62.3 | +19.3 |
-| `u_write_slots` | +1,426.3 | +50.2 | +12.4 |
+| `u_write_slots` | +1,402.0 | +50.2 | +12.4 |
 | `u_write_delay` | +1,916.0 | +53.9 | +14.4 |
 | `u_action_delay` | +1,898.0 | +63.2 | +20.2 |
 | `u_reset_sync` | +1,983.3 | +54.3 | +14.3 |
-| TCAM pins (`g_bank`) | +1,616.1 | +53.1 | -0.9 |
-| Paths between units | +827.4 | +50.2 | -0.9 |
+| TCAM pins (`g_bank`) | +1,686.9 | +40.7 | -5.3 |
+| Paths between units | +834.0 | +40.7 | -5.3 |
 
 A unit's row covers the paths that end in it, and the figures include the
 SDC's 100 ps of setup and 20 ps of hold uncertainty. The worst negative hold
 figures before placement are RAM inputs of the action fetch and of the link
-tables (50 ps hold time) and the write valid of a TCAM bank from the write
-slots' marker register. All three lie in units whose layouts repair hold at
+tables (50 ps hold time) and the write row of a TCAM bank from the write
+slots' write-port register. All three lie in units whose layouts repair hold at
 those pins or ports. `make gls` passes on this netlist (below).
 
 The mutation run of the deliberate test bugs in `flow/mutants.tsv`
@@ -426,12 +432,13 @@ took 34 s on average, half of it in Verilator itself, and a fault in another
 unit 8 s. Without ccache every mutant compiles its whole model, and that case
 has not been timed.
 
-A further 28 deliberate test bugs in `dv/top/faults.tsv` are aimed at the
+A further 30 deliberate test bugs in `dv/top/faults.tsv` are aimed at the
 top-level tests, in the update engine, the commit path, the write slots, the
 register block, the key builder, the result queue, the search arbiter, the
 command intake, the FIFO of the queues and the FULL check. A run of
-`make faults-top MUTANT_JOBS=2` on all 28 rows killed 27 and waived f110, in
-582 s beside two layouts (test plan, Planted faults of the top-level tests).
+`make faults-top MUTANT_JOBS=2` on all 30 rows, on the current RTL, killed 29
+and waived f110, in 968 s beside two layouts (test plan, Planted faults of the
+top-level tests).
 
 ## Layout and gate-level results
 
@@ -447,31 +454,31 @@ figure that is missing, repeated, not a finite number or cannot be parsed.
 
 ### Sizes
 
-The block has 447,467 cells in `make synth`, so it is laid out unit by unit,
+The block has 465,753 cells in `make synth`, so it is laid out unit by unit,
 and units past about 40,000 cells are laid out smaller. `ila_match_resolver`
 (109,532 cells in the full top) and the rule map `ila_update_engine_map`
 (90,562 cells) are built with `ILA_LAYOUT_TABLE`, which keeps eight banks but
-gives each 256 entries instead of 1,024. `ila_write_slots` (50,682 cells) is
+gives each 256 entries instead of 1,024. `ila_write_slots` (74,551 cells) is
 built with `ILA_LAYOUT_NARROW_KEY`, which keeps eight banks of 1,024 rows and
 the 64-bit action but gives the key four words, so a staged entry holds 202
-bits instead of 714. The narrow key makes each bank's copy of the set bit drive
-138 multiplexer selects instead of 650, so it can understate the wire delay
-of those trees. The rule expander (66,726 cells) is laid out as its three
+bits instead of 714. With the narrow key the set bit of the slot marker
+selects 138 bits per bank into the write-port registers instead of 650, so
+the layout can understate the wire delay of that tree. The rule expander (60,049 cells) is laid out as its three
 submodules, `ila_rule_expander_gen`, `_buffer` and `_emit`, and the update
 engine as the six modules it instantiates: the plan stage (with the planner),
 the order queue, the free counts and the neighbour links whole, the rule map
 reduced, and the write stage (the mover and the entry mirror) with
-`ILA_LAYOUT_NARROW_KEY`. The write stage has 36,816 cells at full size, under
+`ILA_LAYOUT_NARROW_KEY`. The write stage has 37,846 cells at full size, under
 the 40,000 of the rule, and is narrowed for another reason: its entry mirror
 is 76 RAM macros at full size and 20 with the four-word key, because the
 number of macros follows the width of the mirror word. Every position, row
 and address keeps its full width, so its control paths and the reciprocal
 multiply of the mover are laid out at full size, but the mover's data path
-(the copy register, the mirror's read multiplexer and its write data) is 205
-bits wide instead of 717. The commit converter and every other unit are laid
-out whole. The top modules of the rule expander (12,110 cells) and of the
-update engine (its rule table RAM and about 270 cells) and the gates of
-`ila_top` between units are in no layout.
+(the copy and load registers, the mirror's read multiplexer and its write
+data) is 205 bits wide instead of 717. The commit converter and every other
+unit are laid out whole. The top modules of the rule expander (12,074 cells)
+and of the update engine (its rule table RAM and about 270 cells) and the
+gates of `ila_top` between units are in no layout.
 
 ### Port budgets
 
@@ -531,9 +538,13 @@ straight to a flop can still need a hold buffer or two against the skew of
 the tree, so the resizer is allowed up to one buffer per cell in every repair
 after CTS. A unit with RAM macros places them in rows of facing pairs from its
 own floorplan file in `syn/floorplan/`, with a 50 ps hold margin, because
-routing moves the flop clocks earlier than the RAM clocks, and clock clusters
-of 10 sinks within 20 um. The link RAMs are turned so that their read data
-faces the unit's ports. The write stage places its 20 mirror macros in two
+routing moves the flop clocks earlier than the RAM clocks. The clock tree
+clusters its sinks in groups of up to 10 within 20 um in the neighbour links
+and 20 within 40 um in the write stage, and by the flow's own measure in the
+action fetch. There, clusters of 10 within 20 um left the last level of the
+tree driving leaf buffers far apart across the macro row, and the register
+clocks spread over about 380 ps at the placement estimate. The link RAMs are
+turned so that their read data faces the unit's ports. The write stage places its 20 mirror macros in two
 rows of five columns, each column holding the four macros of one 39-bit slice
 of the mirror word as two facing pairs 2.4 um apart, on a die of 269 by
 373 um. The rule map is placed at 25% utilization and a density of 0.40,
@@ -619,7 +630,7 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 | Design | Case | Result | Run time | Make target |
 |---|---|---|---|---|
-| `ila_top` netlist of `make synth`, 440,855 cells, 104 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 286 with more than one allowed answer), 25 commands, 61 register accesses, 1 reset, 2,126 cycles | pass, every control output known from reset on | 1 min to compile, 9.3 min to run beside two layouts | `make synth`, then `make gls` |
+| `ila_top` netlist of `make synth`, 465,753 cells, 104 RAM macros and 8 TCAM models | 666 lookups (653 results checked, 286 with more than one allowed answer), 25 commands, 61 register accesses, 1 reset, 2,126 cycles | pass, every control output known from reset on | 2 min to compile, 24 min to run beside two layouts and the CI run | `make synth`, then `make gls` |
 | `ila_top` RTL in Verilator | the same case | pass | 50 s with the build | `make gls-rtl` |
 
 ## Known issues
@@ -705,7 +716,7 @@ Each line gives the issue and its reason.
 - CTS cannot be told to clock the RAM macros early, so the RAM units rely on
   the hold margin. The delay-buffer derate option of the installed
   `clock_tree_synthesis` is never applied.
-- The top modules of the rule expander (12,110 cells) and of the update
+- The top modules of the rule expander (12,074 cells) and of the update
   engine (about 270 cells and the rule table RAM) are in no layout, because
   each is laid out as its submodules, and neither are the gates of `ila_top`
   between units (the bank enables of the search valid). `make synth` times
@@ -762,7 +773,7 @@ Each line gives the issue and its reason.
 - `make faults-range_encoder`, which applies ten deliberate test bugs to
   copies of the range encoder and expects each to fire its own check in
   simulation and in the encoder proof, runs outside CI (about 10 minutes).
-- `make faults-top` runs outside CI. Each of its 28 planted faults runs
+- `make faults-top` runs outside CI. Each of its 30 planted faults runs
   against one top-level test on one seed, and row f110 is waived (test plan,
   Planted faults of the top-level tests).
 - The top-level checker holds results to the order of the commit changes
