@@ -10,9 +10,10 @@ inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
-corruption or hang is known, but five of the 21 units of the layout miss
+corruption or hang is known, but three of the 21 units of the layout miss
 setup at the slow corner against port budgets that add up to the period on
-every path between units (see the layout results and the known issues).
+every path between units, and twelve were laid out against the budget table
+before the last one (see the layout results and the known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
@@ -162,20 +163,21 @@ and OpenROAD.
 
 `.ci/run` was run on a fresh clone of the current testbench and RTL with an
 empty HOME, on all eight cores of a machine that was also running two unit
-layouts on four threads each, the gate-level run and a formal proof. It passed
-in 1,844 s (31 minutes), with all 96 tests passing and every line, branch and
-cover point of the RTL covered. The coverage run, which builds and runs every
-test, sets the time.
+layouts on four threads each. It passed in 2,123 s (35 minutes), with all 96
+tests passing and every line, branch and cover point of the RTL covered. The
+coverage run, which builds and runs every test, sets the time. Each of the four
+`full_sweep` cases took about 4 minutes to generate and 2 to 4 minutes to
+simulate on a loaded machine. CI has not been timed on a two-core machine.
 
 | Stage | Time |
 |---|---|
 | lint | 10 s |
-| elab | 96 s |
-| `make formal-ci` | 200 s |
-| mutants | 316 s |
-| `make gls-rtl` | 29 s |
-| coverage run | 1,187 s |
-| Total | 1,844 s |
+| elab | 92 s |
+| `make formal-ci` | 219 s |
+| mutants | 342 s |
+| `make gls-rtl` | 39 s |
+| coverage run | 1,421 s |
+| Total | 2,123 s |
 
 `make formal-ci` proves the four bounded ordering tasks a few cycles short of
 the depths of `make formal`, and leaves the atomicity task and the 8-bit
@@ -293,9 +295,9 @@ CI run above:
 |---|---|---|---|
 | Line and branch coverage of `rtl/` | at least 90%, every exclusion with a reason, every cover point of the test plan hit | 487/487 line points, 644/644 branch points, 352/352 cover points, 14 points excluded by 13 rows of `flow/coverage_exclusions.tsv` | `make coverage` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
-| CI run time | about half an hour | 1,844 s on eight cores beside two layouts, the gate-level run and a proof | `.ci/run` (`make ci`) |
+| CI run time | about half an hour | 2,123 s on eight cores beside two layouts | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+716.8 ps inside the block), and the layout results below, where five of the 21 units miss setup at WC by 14.7 to 86.6 ps | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+716.8 ps inside the block), and the layout results below, where three of the 21 units miss setup at WC, by 25.1 to 71.1 ps at their best attempts | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -553,57 +555,63 @@ violations.
 
 ### Results
 
-Every figure in the table is from a run of `make pnr-<unit>` on the current
-RTL of the unit, with budget-table entries equal to those of the current
-`syn/port_budgets.tcl` (compared entry by entry) and the current SDC. The
-runs of `ila_commit_convert` and `ila_reset_sync` are from an earlier checkout
-whose RTL, table entries and constraints for these two units were the same.
-Cells and area are those after routing, with buffers, tap and tie cells but
-without fillers. Run times are on four threads of an 8-core machine that was
-running a second layout and at times simulations.
+Every figure in the table is from a run of `make pnr-<unit>` with the current
+SDC, and the last column says which budget table it used. A row marked
+current is a run of the current RTL with entries equal to those of the
+current `syn/port_budgets.tcl` (compared entry by entry). The runs of the five
+units whose entries did not change when the table was derived again are from
+earlier checkouts with the same RTL and constraints for those units. Every
+other row is a run with the previous table, of the current RTL of its unit
+except for `ila_update_engine_write_stage`, whose run is of its RTL before the
+load register. The column gives by how much the current table is tighter for
+that unit at most (a later input or an earlier output). Those runs have not
+been repeated with the current table, so they do not show that the units meet
+it, and the write stage has no completed layout of its current RTL. Cells
+and area are those after routing, with buffers, tap and tie cells but without
+fillers. Run times are on four threads of an 8-core machine that was running
+a second layout and at times simulations.
 
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `ila_key_builder` | whole | 34,661 | 3,828 | +14.7 | +55.4 | +113.3 | +4.5 | 0 | 46 min | pass |
-| `ila_search_arbiter` | whole | 4,015 | 495 | +19.2 | +57.1 | +116.3 | +1.2 | 0 | 5 min | pass |
-| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 39,801 | 5,479 | +25.4 | +12.4 | +120.3 | +5.8 | 0 | 52 min | pass |
-| `ila_action_fetch` | whole, 16 RAM macros | 30,395 | 56,382 | -86.6 | +26.1 | +35.5 | +0.7 | 0 | 37 min | fail |
-| `ila_result_queue` | whole | 11,604 | 1,622 | +14.0 | +38.3 | +102.6 | +15.9 | 0 | 14 min | pass |
-| `ila_cmd_if` | whole | 7,872 | 1,031 | +17.3 | +37.6 | +109.4 | +3.2 | 0 | 10 min | pass |
-| `ila_reg_block` | whole | 10,620 | 1,199 | +3.3 | +20.5 | +90.5 | +5.2 | 0 | 16 min | pass |
-| `ila_rule_expander_gen` | submodule | 6,650 | 891 | +22.3 | +33.3 | +116.2 | +4.4 | 0 | 8 min | pass |
-| `ila_rule_expander_buffer` | submodule | 25,125 | 4,073 | -40.2 | +16.2 | +214.6 | +20.9 | 0 | 38 min | fail |
-| `ila_rule_expander_emit` | submodule | 18,009 | 1,959 | +2.5 | +57.9 | +97.6 | +2.7 | 0 | 32 min | pass |
-| `ila_update_engine_map` | `ILA_LAYOUT_TABLE` | 27,760 | 3,261 | +33.8 | +47.5 | +131.7 | +4.2 | 0 | 60 min | pass |
-| `ila_update_engine_write_stage` | `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 48,711 | 71,755 | -71.1 | +64.0 | +56.1 | +13.2 | 0 | 54 min | fail |
-| `ila_update_engine_plan_stage` | submodule | 9,839 | 1,147 | +8.1 | +24.5 | +74.7 | +2.7 | 0 | 10 min | pass |
-| `ila_update_engine_order` | submodule | 5,213 | 710 | +21.4 | +28.4 | +116.6 | +4.8 | 0 | 10 min | pass |
-| `ila_update_engine_space` | submodule | 5,355 | 620 | +28.8 | +19.3 | +126.9 | +1.6 | 0 | 6 min | pass |
-| `ila_update_engine_links` | submodule, 8 RAM macros | 11,826 | 27,744 | -38.7 | +61.5 | +89.1 | +15.2 | 0 | 13 min | fail |
-| `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass |
-| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 17,119 | 2,453 | -14.7 | +22.2 | +79.0 | +12.7 | 0 | 27 min | fail |
-| `ila_write_delay` | `ila_delay`, 9 bits, 2 stages | 135 | 15 | +34.5 | +18.6 | +136.1 | +12.4 | 0 | 1 min | pass |
-| `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 330 | 45 | +41.4 | +25.5 | +128.9 | +1.0 | 0 | 2 min | pass |
-| `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass |
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result | Budget table |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ila_key_builder` | whole | 34,661 | 3,828 | +14.7 | +55.4 | +113.3 | +4.5 | 0 | 46 min | pass | previous, up to 23.6 ps tighter now |
+| `ila_search_arbiter` | whole | 4,015 | 495 | +19.2 | +57.1 | +116.3 | +1.2 | 0 | 5 min | pass | previous, up to 35.2 ps tighter now |
+| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 39,801 | 5,479 | +25.4 | +12.4 | +120.3 | +5.8 | 0 | 52 min | pass | current (entries unchanged) |
+| `ila_action_fetch` | whole, 16 RAM macros | 26,972 | 56,114 | +5.5 | +69.5 | +100.3 | +7.8 | 0 | 90 min | pass | current |
+| `ila_result_queue` | whole | 11,604 | 1,622 | +14.0 | +38.3 | +102.6 | +15.9 | 0 | 14 min | pass | current (entries unchanged) |
+| `ila_cmd_if` | whole | 7,872 | 1,031 | +17.3 | +37.6 | +109.4 | +3.2 | 0 | 10 min | pass | previous, up to 23.6 ps tighter now |
+| `ila_reg_block` | whole | 10,620 | 1,199 | +3.3 | +20.5 | +90.5 | +5.2 | 0 | 16 min | pass | previous, up to 20.4 ps tighter now |
+| `ila_rule_expander_gen` | submodule | 6,650 | 891 | +22.3 | +33.3 | +116.2 | +4.4 | 0 | 8 min | pass | current (entries unchanged) |
+| `ila_rule_expander_buffer` | submodule | 25,125 | 4,073 | -40.2 | +16.2 | +214.6 | +20.9 | 0 | 38 min | fail | previous, up to 51.6 ps tighter now |
+| `ila_rule_expander_emit` | submodule | 18,009 | 1,959 | +2.5 | +57.9 | +97.6 | +2.7 | 0 | 32 min | pass | previous, up to 58.3 ps tighter now |
+| `ila_update_engine_map` | `ILA_LAYOUT_TABLE` | 27,760 | 3,261 | +33.8 | +47.5 | +131.7 | +4.2 | 0 | 60 min | pass | previous, up to 73.1 ps tighter now |
+| `ila_update_engine_write_stage` | `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 48,711 | 71,755 | -71.1 | +64.0 | +56.1 | +13.2 | 0 | 54 min | fail | previous, RTL before the load register, up to 210.4 ps tighter now |
+| `ila_update_engine_plan_stage` | submodule | 9,755 | 1,136 | +13.4 | +19.1 | +75.1 | +2.1 | 0 | 20 min | pass | current |
+| `ila_update_engine_order` | submodule | 5,213 | 710 | +21.4 | +28.4 | +116.6 | +4.8 | 0 | 10 min | pass | previous, up to 6.4 ps tighter now |
+| `ila_update_engine_space` | submodule | 5,355 | 620 | +28.8 | +19.3 | +126.9 | +1.6 | 0 | 6 min | pass | previous, up to 6.6 ps tighter now |
+| `ila_update_engine_links` | submodule, 8 RAM macros | 11,966 | 27,756 | -83.7 | +111.5 | +51.8 | +27.9 | 0 | 41 min | fail | current |
+| `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass | current (entries unchanged) |
+| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 23,656 | 3,430 | +7.6 | +35.4 | +77.8 | +3.7 | 0 | 71 min | pass | current |
+| `ila_write_delay` | `ila_delay`, 9 bits, 2 stages | 135 | 15 | +34.5 | +18.6 | +136.1 | +12.4 | 0 | 1 min | pass | previous, up to 3.8 ps tighter now |
+| `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 330 | 45 | +41.4 | +25.5 | +128.9 | +1.0 | 0 | 2 min | pass | previous, up to 0.3 ps tighter now |
+| `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass | current (entries unchanged) |
 
-Five units fail, `ila_action_fetch`, `ila_rule_expander_buffer`,
-`ila_update_engine_links`, `ila_update_engine_write_stage` and
-`ila_write_slots`. Each is listed in the known issues with its
-best figure. All of them miss on paths that end at an output port: a flop or
-RAM, a buffer tree or a few levels of logic, and the output buffer, which
-layout makes slower than the synthesized delay plus the 100 ps that the
-budgets leave for it. In `ila_action_fetch` the result flops are clocked
-139 ps after the RAM input flops that set the budgets' reference, and it
-misses by 86.6 ps. In `ila_rule_expander_buffer` the registered read selects
-drive a 30-way AND-OR and the bank select into `read_string_o` 40.2 ps late,
-at the second attempt. The link RAMs reach `next_o` 38.7 ps late at the
-fourth attempt of `ila_update_engine_links` (25.1 ps at the third, with budget
-entries under 1 ps from the current ones), after the RAM clock, which arrives
-later than the unit's earliest flop. In `ila_write_slots` the copies
-of the marker's set bit reach the TCAM write ports 14.7 ps late, at the second
-attempt. The write stage's mirror read word reaches `load_o` 71.1 ps late at
-its first attempt. No hold check fails, and every unit routes with no DRC
-violation.
+Three units fail, `ila_rule_expander_buffer`, `ila_update_engine_links` and
+`ila_update_engine_write_stage`, and each is listed in the known issues with
+its best figure. All three miss on paths that end at an output port, where the
+budgets leave 100 ps beyond the synthesized delay for what layout adds,
+including the lag of the launching flop's clock behind the unit's earliest
+flop. `ila_action_fetch` meets every check at its second attempt, with the
+clock tree clustering its sinks by the flow's own measure. With clusters of
+10 sinks within 20 um its result flops had been clocked 139 ps after its
+earliest flop, and it had missed by 86.6 ps. Its detailed routing was run a
+second time after the first was stopped for lack of memory, and the run time
+counts the second. `ila_write_slots` meets every check at its third attempt,
+with its write ports registered, and the plan stage meets its budgets with the
+planner reading the registered link word as it arrives. The links unit now
+registers its read data and misses by 83.7 ps on `prev_o`, against 25.1 ps at
+its third attempt without the register, and the second run of the write stage
+was stopped in detailed routing (known issues). No hold check fails, and every
+completed run routes with no DRC violation.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -637,65 +645,72 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 Each line gives the issue and its reason.
 
-- Five of the 21 units of `make pnr` miss setup at WC
-  (`ila_action_fetch`, `ila_rule_expander_buffer`,
-  `ila_update_engine_links`, `ila_update_engine_write_stage` and
-  `ila_write_slots`, layout results), so `make pnr` fails and this is not
-  release 1.0. Every unit has a layout of the current RTL with the current
-  budgets.
+- Three of the 21 units of `make pnr` miss setup at WC
+  (`ila_rule_expander_buffer`, `ila_update_engine_links` and
+  `ila_update_engine_write_stage`, layout results), so `make pnr` fails and
+  this is not release 1.0. The layouts of twelve units are runs with the
+  previous budget table, which `make budgets` replaced after the write ports
+  of the write slots, the write stage's load word and the link read data were
+  registered. The current entries of eleven of them are up to 73.1 ps tighter
+  and those of the write stage up to 210.4 ps (the table's last column), so
+  their figures do not show that they meet the current budgets.
 - `ila_update_engine_write_stage` misses setup at WC by 71.1 ps at its first
-  attempt with the current budgets (`make pnr-ila_update_engine_write_stage`),
-  on `load_o`, the mirror's read word that the mover hands to the staging
-  unit. No second attempt has been made.
-- `ila_update_engine_links` misses setup at WC by 38.7 ps at its fourth
-  attempt, with the current budgets, and by 25.1 ps at its third, with
-  budget entries that differed from the current ones on two ports by under
-  1 ps (`make pnr-ila_update_engine_links`). The best figure is -25.1 ps. Both
-  had the RAMs turned so that their read data faces the ports and the read
-  word selected by registered one-hot selects in front of one AND-OR level.
-  The first attempt missed by 302.2 ps and the second by 105.1 ps. The read
-  data leaves the unit as `next_o` and `prev_o` straight from the RAM
-  wrapper, after a RAM clock that arrives later than the unit's earliest
-  flop, against which the budgets are set. Registering the read data in the
-  links unit would close it but adds a cycle to every link read of the
-  update engine, and has not been tried.
-- `ila_write_slots` misses setup at WC by 14.7 ps at its second attempt, and
-  missed by 36.9 ps at its first (`make pnr-ila_write_slots`). The set bit of
-  the slot marker is now registered in the unit, one copy per bank, and the
-  path runs from a copy through its buffer tree and one multiplexer level to
-  `bank_write_pattern_o` and the action write ports. The layout adds about
-  115 ps to what synthesis sees on that path, against the 100 ps that the
-  budgets leave for it.
+  attempt, on the RTL before its load register and with the previous table
+  (`make pnr-ila_update_engine_write_stage`), on `load_o`. The second attempt
+  had the load register, which takes the output multiplexer off `load_o`, and
+  clock clusters of 20 sinks within 40 um. It was stopped in detailed routing
+  with 4,336 violations left at 20% of the first optimization pass, after
+  global routing and its repair had left -173.4 ps on `load_o`. With the
+  multiplexer gone the synthesized arrival of `load_o` is earlier, so its
+  budget moved 210 ps earlier, while the flops that drove it were clocked
+  about 350 ps after the unit's earliest flop at the placement estimate of the
+  first attempt. The best figure is -71.1 ps.
+- `ila_update_engine_links` misses setup at WC by 83.7 ps at its fifth
+  attempt, with the current table, on `prev_o`
+  (`make pnr-ila_update_engine_links`). The
+  read data of both link tables is now registered in the unit, so `next_o`
+  and `prev_o` leave from flops, and its output budgets moved 251 ps earlier
+  with it. The fourth attempt missed by 38.7 ps and the third by 25.1 ps, on
+  the RTL before the register and with the previous table, both with the RAM
+  read word going straight to the ports after a RAM clock later than the
+  unit's earliest flop. The first attempt missed by 302.2 ps and the second by
+  105.1 ps. The best figure is -25.1 ps.
 - `ila_rule_expander_buffer` misses setup at WC by 40.2 ps at its second
-  attempt, and missed by 156.0 ps at its first (`make pnr-ila_rule_expander_buffer`).
-  The first failed on the head bank, which came from a port and selected
-  among thousands of string bits. The buffer now registers the bank and the
-  decoded field indexes itself, so its read path starts at a flop, and the
-  second misses on that path, a 30-way AND-OR and the bank select, into
-  `read_string_o`. The index that the emit unit now hands over one cycle
-  early (`read_index_o`) passes from `entry_ready_i` and `start_i` through
-  the emit unit's next-index logic, a path from input to output port, and
-  `ila_rule_expander_emit` meets its budgets with it.
-- `ila_action_fetch` misses setup at WC by 86.6 ps at its first attempt with
-  the current budgets (`make pnr-ila_action_fetch`), on `result_valid_o` and
-  `result_o`, which leave straight from flops. Those flops are clocked
-  139 ps after the RAM input flops, the unit's earliest, against which the
-  port budgets are set. A second run that asked CTS to balance the levels of
-  the tree gave the same figures, because the installed CTS reports
-  `-balance_levels` as obsolete and ignores it, so no attempt has yet
-  changed the tree. Other clock-tree settings and a floorplan that places the
-  result flops nearer the clock root are untried.
+  attempt, and missed by 156.0 ps at its first (`make pnr-ila_rule_expander_buffer`),
+  both with the previous table. The first failed on the head bank, which came
+  from a port and selected among thousands of string bits. The buffer now
+  registers the bank and the decoded field indexes itself, so its read path
+  starts at a flop, and the second misses on that path, a 30-way AND-OR and
+  the bank select, into `read_string_o`. The index that the emit unit hands
+  over one cycle early (`read_index_o`) passes from `entry_ready_i` and
+  `start_i` through the emit unit's next-index logic, a path from input to
+  output port, and `ila_rule_expander_emit` met its previous budgets with it.
 - The crossing allowance of `make budgets` is a fixed 200 ps, of which
   100 ps is left for what layout adds to a unit's side of a path. That is
   too little where a unit has logic or a wide fan-out between a port, a flop
-  or a RAM and an output port, as the failing layouts show. A larger
-  allowance does not fit the period. With the allowance set to 300 ps by
-  hand in `syn/budgets.tcl` (outside any make target, on an earlier netlist),
-  121 endpoints of the update engine's free counts fell up to 336.8 ps short,
-  on paths that run combinationally through the register block, the search
-  arbiter and the write stage into the free counts, and holding every
-  crossing back to at least 20% of the period left 23 of them up to 50.5 ps
-  short.
+  or a RAM and an output port, and where the flop that drives an output is
+  clocked late in the unit's own tree, as the failing layouts show. In the
+  units with RAM macros the last level of the clock tree drives leaf buffers
+  far apart across the macro rows. At the placement estimate after CTS the
+  register clocks of `ila_action_fetch` spread over about 380 ps with clusters
+  of 10 sinks within 20 um and over 230 to 300 ps with the other clustering,
+  buffer-distance and clock-wire repair settings tried, and those of
+  `ila_update_engine_write_stage` over 240 to 390 ps with the same settings,
+  while the budgets refer every port to the unit's earliest-clocked flop.
+  Registering an output gains only what layout added to the logic that the
+  register takes off the path, because the output's budget moves earlier by
+  the synthesized delay of that logic. The budgets of `load_o`, `next_o`,
+  `prev_o` and the write ports of the write slots moved by 204 to 251 ps. In
+  the write slots that was enough, because most of what layout added lay in
+  the wide select tree. In the links unit and the write stage it was not,
+  because the flops that drive those ports are clocked late in the unit's
+  tree. A larger allowance does not fit the period. With the
+  allowance set to 300 ps by hand in `syn/budgets.tcl` (outside any make
+  target, on an earlier netlist), 121 endpoints of the update engine's free
+  counts fell up to 336.8 ps short, on paths that run combinationally through
+  the register block, the search arbiter and the write stage into the free
+  counts, and holding every crossing back to at least 20% of the period left
+  23 of them up to 50.5 ps short.
 - The slack of the full top and the reset budgets of `make budgets` rest on
   an estimate of the reset buffer tree (250 ps, 40 ps slew), because the
   reset net is buffered only in placement. Paths from the reset into logic
@@ -708,11 +723,13 @@ Each line gives the issue and its reason.
   by line, its formal section was not read against the harnesses, and its
   recorded figures (the stress counts, the cycles of the planted faults, the
   coverage table and the proof times) were not reproduced.
-- The write slots unit drives about 5,200 multiplexer selects into the TCAM
-  write pins from eight copies of the set bit of the slot marker, 650 from
-  each. Synthesis times them with ideal wires, and the layout with the narrow
-  key drives only 138 selects from each copy, so the wire delay of the full
-  trees is not measured.
+- The write slots select each bank's staged entry into its write-port
+  registers with the set bit of the arriving slot marker, 5,792 selects at
+  full size. Synthesis times them with ideal wires, and the layout with the
+  narrow key drives 1,696 of them (138 per bank for the TCAM and 74 for the
+  action RAM), so the wire delay of the full tree, which starts at an input
+  port, is not measured. The registers add 5,776 flops and make the unit
+  74,551 cells in `make synth`, against 50,682 with the output multiplexers.
 - CTS cannot be told to clock the RAM macros early, so the RAM units rely on
   the hold margin. The delay-buffer derate option of the installed
   `clock_tree_synthesis` is never applied.
@@ -835,6 +852,15 @@ Each line gives the issue and its reason.
   mirror part holding its last read word until that part is read again, as
   `ila_sram_sp` does in both its flop and its macro build. A wrapper that did
   not hold its output would break the moves.
+- The planner reads the registered link word in the cycle it arrives, so a
+  path runs from the link unit's read registers through the planner's next
+  request and the plan stage's address multiplexer back to the link and rule
+  tables. It crosses two units, and `make synth` and the layouts of the link
+  unit and the plan stage time its parts against the budgets.
+- No planted fault acts on the write stage's load register itself. Rows f219
+  and f220 repeat the edits of f104 and f101 against the neighbour cases, and
+  the assertion `a_load_word` was seen to fire on two faults planted by hand
+  in the unit test, outside any make target.
 - The update engine's entry ready depends combinationally on the staging
   unit's load ready, which lets the rule's own entries load one per cycle.
   The path crosses two units, so it is timed only by `make synth`.
@@ -865,9 +891,14 @@ Each line gives the issue and its reason.
   of four (row f217) is caught in `make test-top_full_settle` only by the RTL
   assertion `a_full_of_count` of the free counts. With the error limit
   raised so that the run went on past it (by hand, outside any make target),
-  the testbench passed. Accepting an insert one entry too big (row f218) is
-  caught by the same assertion and, past it, by the testbench's completion
-  check.
+  the testbench passed. The four `full_sweep` cases, which offer the deciding
+  header at every gap of up to 200 cycles after each kind of count change,
+  pass with f217 held past the assertion as well, with a port trace equal to
+  that of the unchanged RTL. The specification fixes neither the cycle in
+  which a count changes nor the one in which it is read, so no port check can
+  require the decision at a given offset (test plan, FULL decisions at every
+  offset). Accepting an insert one entry too big (row f218) is caught by the
+  same assertion and, past it, by the testbench's completion check.
 - In rows f211 to f216 of `make faults-top`, faults of `ila_fifo`, an
   assertion of `ila_fifo` stops five of the six runs before the testbench
   fails. With the error limit raised by hand, the testbench failed on its own
