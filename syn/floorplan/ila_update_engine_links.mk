@@ -8,11 +8,13 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_macr
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-175 -exclude right:0-175
 
-# The flops sit in the narrow channels between the macros, where the default clusters of up to
-# 30 sinks over 50 um let a level buffer drive leaves on the far side of a macro, so clusters
-# are held to 10 sinks within 20 um.
-export CTS_CLUSTER_SIZE = 10
-export CTS_CLUSTER_DIAMETER = 20
+# Sink clustering is left off. Its leaf buffers, pushed out of the channels between the macros,
+# spread the register clocks over 313 ps at the placement estimate, against 119 ps without it.
+export CTS_ARGS = -repair_clock_nets
+
+# The read registers drive the output ports without the flow's port buffers, which cost about
+# 50 ps on a path whose budget is the flop's own delay and 100 ps.
+export DONT_BUFFER_PORTS = 1
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time, and detailed
 # routing moves the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps
