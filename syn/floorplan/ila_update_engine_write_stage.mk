@@ -15,11 +15,13 @@ export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/floorplan/ila_update_engine_write_sta
 # no pins beside or below the macros
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-345 -exclude right:0-345
 
-# Most flops sit in the channels between the macros. With clusters of up to 20 sinks within
-# 40 um the flops that drive the output ports are clocked closer to the earliest flop than with
-# the flow's own clustering or with clusters of 10 sinks within 20 um.
-export CTS_CLUSTER_SIZE = 20
-export CTS_CLUSTER_DIAMETER = 40
+# Most flops sit in the channels between the macros. Sink clustering is left off, which spreads
+# the register clocks over 163 ps at the placement estimate, against 290 ps with clusters of
+# 20 sinks within 40 um.
+export CTS_ARGS = -repair_clock_nets
+
+# The flops that drive the output ports reach them without the flow's port buffers.
+export DONT_BUFFER_PORTS = 1
 
 # The RAM inputs come straight from flops against the RAM's 50 ps hold time, and routing moves
 # the flop clocks earlier than the RAM clocks, so hold repair is asked for 50 ps of slack.
