@@ -10,10 +10,9 @@ inserted and deleted through a command stream while lookups run, and a lookup
 never sees half of a rule.
 
 This is not release 1.0. Every feature of the specification is in and no data
-corruption or hang is known, but three of the 21 units of the layout miss
+corruption or hang is known, but two of the 21 units of the layout miss
 setup at the slow corner against port budgets that add up to the period on
-every path between units, and twelve were laid out against the budget table
-before the last one (see the layout results and the known issues).
+every path between units (see the layout results and the known issues).
 
 ```
  lookup AXIS                                  command AXIS        completion AXIS
@@ -297,7 +296,7 @@ CI run above:
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most two waived | 43 rows: 42 killed, 1 waived (m050) | `make mutants` |
 | CI run time | about half an hour | 2,123 s on eight cores beside two layouts | `.ci/run` (`make ci`) |
 | Gate-level test | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | pass | `make synth`, then `make gls` |
-| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+716.8 ps inside the block), and the layout results below, where three of the 21 units miss setup at WC, by 25.1 to 71.1 ps at their best attempts | `make synth`, `make pnr-<unit>` |
+| Timing at 450 MHz | no negative setup or hold slack at the slow and fast corners at 2,222 ps | +100.0 ps worst setup slack of the full top at the slow corner before placement, set by the output budgets (+716.8 ps inside the block), and the layout results below, where two of the 21 units miss setup at WC, by 12.7 and 121.2 ps | `make synth`, `make pnr-<unit>` |
 
 The counting method of the coverage and the figures per RTL file are in
 `doc/verification.rst`.
@@ -540,78 +539,82 @@ straight to a flop can still need a hold buffer or two against the skew of
 the tree, so the resizer is allowed up to one buffer per cell in every repair
 after CTS. A unit with RAM macros places them in rows of facing pairs from its
 own floorplan file in `syn/floorplan/`, with a 50 ps hold margin, because
-routing moves the flop clocks earlier than the RAM clocks. The clock tree
-clusters its sinks in groups of up to 10 within 20 um in the neighbour links
-and 20 within 40 um in the write stage, and by the flow's own measure in the
-action fetch. There, clusters of 10 within 20 um left the last level of the
-tree driving leaf buffers far apart across the macro row, and the register
-clocks spread over about 380 ps at the placement estimate. The link RAMs are
-turned so that their read data faces the unit's ports. The write stage places its 20 mirror macros in two
-rows of five columns, each column holding the four macros of one 39-bit slice
-of the mirror word as two facing pairs 2.4 um apart, on a die of 269 by
-373 um. The rule map is placed at 25% utilization and a density of 0.40,
-because at the common 40% its multiplexers leave detailed routing with
-violations.
+routing moves the flop clocks earlier than the RAM clocks. The link RAMs are
+turned so that their read data faces the unit's ports. The write stage places
+its 20 mirror macros in two rows of five columns, each column holding the four
+macros of one 39-bit slice of the mirror word as two facing pairs 2.4 um
+apart, on a die of 269 by 373 um.
+
+The flops of the RAM units sit in the channels between the macros. The flow's
+sink clustering pushes leaf buffers out of those channels, so that some
+registers are clocked far behind the unit's earliest flop, which their output
+budgets do not allow for. The neighbour links and the write stage therefore
+build their clock trees without sink clustering. At the placement estimate
+after CTS this narrows the spread of the register clocks from 313 to 119 ps in
+the links unit (clusters of 10 sinks within 20 um before) and from 290 to
+163 ps in the write stage (clusters of 20 within 40 um). The action fetch keeps
+the flow's own clustering, with which it meets its budgets. The neighbour
+links, the write stage and the string buffer of the rule expander leave out
+the flow's port buffers, so that the flops and gates that end at an output
+port drive it directly. On the links unit this took the worst output slack at
+the CTS estimate from -51.4 to -1.0 ps. The string buffer is also placed at
+70% utilization and a density of 0.85, to shorten the routes that gather each
+output bit from strings all over the unit. The rule map is placed at 25%
+utilization and a density of 0.40, because at the common 40% its multiplexers
+leave detailed routing with violations.
 
 ### Results
 
 Every figure in the table is from a run of `make pnr-<unit>` with the current
-SDC, and the last column says which budget table it used. A row marked
-current is a run of the current RTL with entries equal to those of the
-current `syn/port_budgets.tcl` (compared entry by entry). The runs of the five
-units whose entries did not change when the table was derived again are from
-earlier checkouts with the same RTL and constraints for those units. Every
-other row is a run with the previous table, of the current RTL of its unit
-except for `ila_update_engine_write_stage`, whose run is of its RTL before the
-load register. The column gives by how much the current table is tighter for
-that unit at most (a later input or an earlier output). Those runs have not
-been repeated with the current table, so they do not show that the units meet
-it, and the write stage has no completed layout of its current RTL. Cells
-and area are those after routing, with buffers, tap and tie cells but without
+SDC and budget table. A row marked current is a run of the current RTL and
+floorplan settings. The eight rows marked earlier are runs from earlier
+checkouts whose RTL, floorplan settings and budget entries for that unit are
+those of the current checkout (the entries compared one by one). Cells and
+area are those after routing, with buffers, tap and tie cells but without
 fillers. Run times are on four threads of an 8-core machine that was running
-a second layout and at times simulations.
+a second layout and at times a third placement.
 
-| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result | Budget table |
+| Unit | Size | Cells | Cell area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time | Result | Run |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `ila_key_builder` | whole | 34,661 | 3,828 | +14.7 | +55.4 | +113.3 | +4.5 | 0 | 46 min | pass | previous, up to 23.6 ps tighter now |
-| `ila_search_arbiter` | whole | 4,015 | 495 | +19.2 | +57.1 | +116.3 | +1.2 | 0 | 5 min | pass | previous, up to 35.2 ps tighter now |
-| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 39,801 | 5,479 | +25.4 | +12.4 | +120.3 | +5.8 | 0 | 52 min | pass | current (entries unchanged) |
-| `ila_action_fetch` | whole, 16 RAM macros | 26,972 | 56,114 | +5.5 | +69.5 | +100.3 | +7.8 | 0 | 90 min | pass | current |
-| `ila_result_queue` | whole | 11,604 | 1,622 | +14.0 | +38.3 | +102.6 | +15.9 | 0 | 14 min | pass | current (entries unchanged) |
-| `ila_cmd_if` | whole | 7,872 | 1,031 | +17.3 | +37.6 | +109.4 | +3.2 | 0 | 10 min | pass | previous, up to 23.6 ps tighter now |
-| `ila_reg_block` | whole | 10,620 | 1,199 | +3.3 | +20.5 | +90.5 | +5.2 | 0 | 16 min | pass | previous, up to 20.4 ps tighter now |
-| `ila_rule_expander_gen` | submodule | 6,650 | 891 | +22.3 | +33.3 | +116.2 | +4.4 | 0 | 8 min | pass | current (entries unchanged) |
-| `ila_rule_expander_buffer` | submodule | 25,125 | 4,073 | -40.2 | +16.2 | +214.6 | +20.9 | 0 | 38 min | fail | previous, up to 51.6 ps tighter now |
-| `ila_rule_expander_emit` | submodule | 18,009 | 1,959 | +2.5 | +57.9 | +97.6 | +2.7 | 0 | 32 min | pass | previous, up to 58.3 ps tighter now |
-| `ila_update_engine_map` | `ILA_LAYOUT_TABLE` | 27,760 | 3,261 | +33.8 | +47.5 | +131.7 | +4.2 | 0 | 60 min | pass | previous, up to 73.1 ps tighter now |
-| `ila_update_engine_write_stage` | `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 48,711 | 71,755 | -71.1 | +64.0 | +56.1 | +13.2 | 0 | 54 min | fail | previous, RTL before the load register, up to 210.4 ps tighter now |
-| `ila_update_engine_plan_stage` | submodule | 9,755 | 1,136 | +13.4 | +19.1 | +75.1 | +2.1 | 0 | 20 min | pass | current |
-| `ila_update_engine_order` | submodule | 5,213 | 710 | +21.4 | +28.4 | +116.6 | +4.8 | 0 | 10 min | pass | previous, up to 6.4 ps tighter now |
-| `ila_update_engine_space` | submodule | 5,355 | 620 | +28.8 | +19.3 | +126.9 | +1.6 | 0 | 6 min | pass | previous, up to 6.6 ps tighter now |
-| `ila_update_engine_links` | submodule, 8 RAM macros | 11,966 | 27,756 | -83.7 | +111.5 | +51.8 | +27.9 | 0 | 41 min | fail | current |
-| `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass | current (entries unchanged) |
-| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 23,656 | 3,430 | +7.6 | +35.4 | +77.8 | +3.7 | 0 | 71 min | pass | current |
-| `ila_write_delay` | `ila_delay`, 9 bits, 2 stages | 135 | 15 | +34.5 | +18.6 | +136.1 | +12.4 | 0 | 1 min | pass | previous, up to 3.8 ps tighter now |
-| `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 330 | 45 | +41.4 | +25.5 | +128.9 | +1.0 | 0 | 2 min | pass | previous, up to 0.3 ps tighter now |
-| `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass | current (entries unchanged) |
+| `ila_key_builder` | whole | 34,648 | 3,813 | +16.6 | +55.3 | +117.3 | +3.4 | 0 | 79 min | pass | current |
+| `ila_search_arbiter` | whole | 4,088 | 501 | +17.0 | +58.3 | +114.1 | +0.8 | 0 | 8 min | pass | current |
+| `ila_match_resolver` | `ILA_LAYOUT_TABLE` | 39,801 | 5,479 | +25.4 | +12.4 | +120.3 | +5.8 | 0 | 52 min | pass | earlier, same inputs |
+| `ila_action_fetch` | whole, 16 RAM macros | 26,972 | 56,114 | +5.5 | +69.5 | +100.3 | +7.8 | 0 | 90 min | pass | earlier, same inputs |
+| `ila_result_queue` | whole | 11,604 | 1,622 | +14.0 | +38.3 | +102.6 | +15.9 | 0 | 14 min | pass | earlier, same inputs |
+| `ila_cmd_if` | whole | 7,960 | 1,036 | +17.2 | +40.4 | +109.1 | +2.3 | 0 | 15 min | pass | current |
+| `ila_reg_block` | whole | 10,558 | 1,194 | +7.9 | +19.4 | +91.0 | +4.4 | 0 | 25 min | pass | current |
+| `ila_rule_expander_gen` | submodule | 6,650 | 891 | +22.3 | +33.3 | +116.2 | +4.4 | 0 | 8 min | pass | earlier, same inputs |
+| `ila_rule_expander_buffer` | submodule | 24,161 | 3,994 | -12.7 | +32.2 | +218.1 | +21.5 | 0 | 72 min | fail | current |
+| `ila_rule_expander_emit` | submodule | 17,974 | 1,956 | +2.7 | +54.1 | +97.7 | +1.4 | 0 | 52 min | pass | current |
+| `ila_update_engine_map` | `ILA_LAYOUT_TABLE` | 27,754 | 3,259 | +24.3 | +46.4 | +124.5 | +4.8 | 0 | 93 min | pass | current |
+| `ila_update_engine_write_stage` | `ILA_LAYOUT_NARROW_KEY`, 20 RAM macros | 53,462 | 72,121 | -121.2 (global route) | not reached | not reached | not reached | 1,627 when stopped | 90 min to the stop | fail | current |
+| `ila_update_engine_plan_stage` | submodule | 9,755 | 1,136 | +13.4 | +19.1 | +75.1 | +2.1 | 0 | 20 min | pass | earlier, same inputs |
+| `ila_update_engine_order` | submodule | 5,207 | 709 | +23.1 | +33.2 | +116.8 | +3.9 | 0 | 9 min | pass | current |
+| `ila_update_engine_space` | submodule | 5,357 | 620 | +26.3 | +15.4 | +127.7 | +0.8 | 0 | 9 min | pass | current |
+| `ila_update_engine_links` | submodule, 8 RAM macros | 11,487 | 27,714 | +14.3 | +72.6 | +121.4 | +5.5 | 0 | 24 min | pass | current |
+| `ila_commit_convert` | whole | 5,731 | 645 | +24.0 | +32.4 | +107.1 | +12.8 | 0 | 10 min | pass | earlier, same inputs |
+| `ila_write_slots` | `ILA_LAYOUT_NARROW_KEY` | 23,656 | 3,430 | +7.6 | +35.4 | +77.8 | +3.7 | 0 | 71 min | pass | earlier, same inputs |
+| `ila_write_delay` | `ila_delay`, 9 bits, 2 stages | 135 | 15 | +35.4 | +19.7 | +136.6 | +11.9 | 0 | 2 min | pass | current |
+| `ila_action_delay` | `ila_delay`, 9 bits, 7 stages | 330 | 45 | +41.4 | +25.5 | +128.9 | +1.0 | 0 | 2 min | pass | current |
+| `ila_reset_sync` | whole | 85 | 4 | +70.0 | +17.5 | +163.5 | +9.0 | 0 | 2 min | pass | earlier, same inputs |
 
-Three units fail, `ila_rule_expander_buffer`, `ila_update_engine_links` and
-`ila_update_engine_write_stage`, and each is listed in the known issues with
-its best figure. All three miss on paths that end at an output port, where the
-budgets leave 100 ps beyond the synthesized delay for what layout adds,
-including the lag of the launching flop's clock behind the unit's earliest
-flop. `ila_action_fetch` meets every check at its second attempt, with the
-clock tree clustering its sinks by the flow's own measure. With clusters of
-10 sinks within 20 um its result flops had been clocked 139 ps after its
-earliest flop, and it had missed by 86.6 ps. Its detailed routing was run a
-second time after the first was stopped for lack of memory, and the run time
-counts the second. `ila_write_slots` meets every check at its third attempt,
-with its write ports registered, and the plan stage meets its budgets with the
-planner reading the registered link word as it arrives. The links unit now
-registers its read data and misses by 83.7 ps on `prev_o`, against 25.1 ps at
-its third attempt without the register, and the second run of the write stage
-was stopped in detailed routing (known issues). No hold check fails, and every
-completed run routes with no DRC violation.
+Two units fail, `ila_rule_expander_buffer` by 12.7 ps and
+`ila_update_engine_write_stage` by 121.2 ps at the global-route estimate, whose
+detailed routing was stopped, and both are listed in the known issues. Both
+miss on paths that end at an output port, where the budgets
+leave 100 ps beyond the synthesized delay for what layout adds, including the
+lag of the launching flop's clock behind the unit's earliest flop. The
+neighbour links meet every check with the clock tree built without sink
+clustering and with no port buffers. With the tree alone changed they missed
+by 33.7 ps, and with clusters of 10 sinks within 20 um by 83.7 ps.
+`ila_action_fetch` meets every check with the flow's own clustering. With
+clusters of 10 sinks within 20 um its result flops had been clocked 139 ps
+after its earliest flop, and it had missed by 86.6 ps. Its detailed routing
+was run a second time after the first was stopped for lack of memory, and the
+run time counts the second. `ila_write_slots` meets every check with its write
+ports registered, and the plan stage meets its budgets with the planner
+reading the registered link word as it arrives. No hold check fails, and every
+run routes with no DRC violation.
 
 `make gls` simulates the netlist of `make synth` in Icarus with the ASAP7 cell
 models, the TCAM model and a model of `fakeram7_2048x39`. The testbench
@@ -645,66 +648,55 @@ the concurrent assertions of the TCAM model, only its known-value checks.
 
 Each line gives the issue and its reason.
 
-- Three of the 21 units of `make pnr` miss setup at WC
-  (`ila_rule_expander_buffer`, `ila_update_engine_links` and
-  `ila_update_engine_write_stage`, layout results), so `make pnr` fails and
-  this is not release 1.0. The layouts of twelve units are runs with the
-  previous budget table, which `make budgets` replaced after the write ports
-  of the write slots, the write stage's load word and the link read data were
-  registered. The current entries of eleven of them are up to 73.1 ps tighter
-  and those of the write stage up to 210.4 ps (the table's last column), so
-  their figures do not show that they meet the current budgets.
-- `ila_update_engine_write_stage` misses setup at WC by 71.1 ps at its first
-  attempt, on the RTL before its load register and with the previous table
-  (`make pnr-ila_update_engine_write_stage`), on `load_o`. The second attempt
-  had the load register, which takes the output multiplexer off `load_o`, and
-  clock clusters of 20 sinks within 40 um. It was stopped in detailed routing
-  with 4,336 violations left at 20% of the first optimization pass, after
-  global routing and its repair had left -173.4 ps on `load_o`. With the
-  multiplexer gone the synthesized arrival of `load_o` is earlier, so its
-  budget moved 210 ps earlier, while the flops that drove it were clocked
-  about 350 ps after the unit's earliest flop at the placement estimate of the
-  first attempt. The best figure is -71.1 ps.
-- `ila_update_engine_links` misses setup at WC by 83.7 ps at its fifth
-  attempt, with the current table, on `prev_o`
-  (`make pnr-ila_update_engine_links`). The
-  read data of both link tables is now registered in the unit, so `next_o`
-  and `prev_o` leave from flops, and its output budgets moved 251 ps earlier
-  with it. The fourth attempt missed by 38.7 ps and the third by 25.1 ps, on
-  the RTL before the register and with the previous table, both with the RAM
-  read word going straight to the ports after a RAM clock later than the
-  unit's earliest flop. The first attempt missed by 302.2 ps and the second by
-  105.1 ps. The best figure is -25.1 ps.
-- `ila_rule_expander_buffer` misses setup at WC by 40.2 ps at its second
-  attempt, and missed by 156.0 ps at its first (`make pnr-ila_rule_expander_buffer`),
-  both with the previous table. The first failed on the head bank, which came
-  from a port and selected among thousands of string bits. The buffer now
-  registers the bank and the decoded field indexes itself, so its read path
-  starts at a flop, and the second misses on that path, a 30-way AND-OR and
-  the bank select, into `read_string_o`. The index that the emit unit hands
-  over one cycle early (`read_index_o`) passes from `entry_ready_i` and
-  `start_i` through the emit unit's next-index logic, a path from input to
-  output port, and `ila_rule_expander_emit` met its previous budgets with it.
+- Two of the 21 units of `make pnr` miss setup at WC
+  (`ila_rule_expander_buffer` and `ila_update_engine_write_stage`, layout
+  results), so `make pnr` fails and this is not release 1.0.
+- `ila_update_engine_write_stage` misses setup at WC by 121.2 ps at the
+  global-route estimate (`make pnr-ila_update_engine_write_stage`), with its
+  clock tree built without sink clustering and with no port buffers. Its
+  detailed routing was stopped for time after about 40 minutes, with 1,627
+  violations left. The worst paths run from
+  the state register through the multiplexer that picks the mover's or the
+  stage's own bank and row into `load_o`, and from the mover's rule address
+  into `link_rule_o`. The state flop drives that multiplexer for every bank
+  and row bit along the top edge of a die 269 um wide, and at the placement
+  estimate the register clocks still spread over 163 ps. With clusters of
+  20 sinks within 40 um and port buffers, global routing and its repair had
+  left -173.4 ps, and that run was stopped in detailed routing. The only
+  completed layout of the earlier RTL, without the load register and with the
+  previous budget table, missed by 71.1 ps on `load_o`.
+- `ila_rule_expander_buffer` misses setup at WC by 12.7 ps
+  (`make pnr-ila_rule_expander_buffer`), placed at 70% utilization and a
+  density of 0.85 with no port buffers. A run of `make pnr` with the common
+  40% and 0.55 and with port buffers missed by 59.3 ps, and the run at 55%
+  and 0.70 by 22.1 ps. The worst paths start at the registered bank and
+  string selects and run through the 30-way AND-OR of each field string and
+  the bank select into `read_string_o`. In the run at 55% their flops were
+  clocked within 2 ps of the unit's earliest flop, and what layout adds lies in the wires of the OR trees, whose strings
+  the placement spreads over the unit. Select flops without reset, which map
+  to a stronger cell than the single-strength flop with asynchronous reset,
+  gained 27 ps at the CTS estimate, but in the unit's own synthesis they made
+  the port 48 ps earlier, and its budget moves with the synthesized arrival,
+  so they were not kept.
 - The crossing allowance of `make budgets` is a fixed 200 ps, of which
   100 ps is left for what layout adds to a unit's side of a path. That is
   too little where a unit has logic or a wide fan-out between a port, a flop
   or a RAM and an output port, and where the flop that drives an output is
   clocked late in the unit's own tree, as the failing layouts show. In the
-  units with RAM macros the last level of the clock tree drives leaf buffers
-  far apart across the macro rows. At the placement estimate after CTS the
+  units with RAM macros the flow's sink clustering pushes leaf buffers out of
+  the channels between the macros. At the placement estimate after CTS the
   register clocks of `ila_action_fetch` spread over about 380 ps with clusters
-  of 10 sinks within 20 um and over 230 to 300 ps with the other clustering,
-  buffer-distance and clock-wire repair settings tried, and those of
-  `ila_update_engine_write_stage` over 240 to 390 ps with the same settings,
+  of 10 sinks within 20 um, and those of `ila_update_engine_write_stage` over
+  290 ps with clusters of 20 within 40 um and over 163 ps without clustering,
   while the budgets refer every port to the unit's earliest-clocked flop.
   Registering an output gains only what layout added to the logic that the
   register takes off the path, because the output's budget moves earlier by
   the synthesized delay of that logic. The budgets of `load_o`, `next_o`,
   `prev_o` and the write ports of the write slots moved by 204 to 251 ps. In
   the write slots that was enough, because most of what layout added lay in
-  the wide select tree. In the links unit and the write stage it was not,
-  because the flops that drive those ports are clocked late in the unit's
-  tree. A larger allowance does not fit the period. With the
+  the wide select tree, and in the links unit once its tree was built without
+  clustering and its ports without buffers. In the write stage it was not. A
+  larger allowance does not fit the period. With the
   allowance set to 300 ps by hand in `syn/budgets.tcl` (outside any make
   target, on an earlier netlist), 121 endpoints of the update engine's free
   counts fell up to 336.8 ps short, on paths that run combinationally through
