@@ -7,9 +7,10 @@ create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 100 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-# Every input is driven by a flop or a buffer of the neighbouring unit, taken as a BUFx2.
-# An output drives the buffer input of the next unit and about 25 um of wire at the flow's
-# 0.17 fF/um, 5 fF in all. The search key drives the key pins of all eight TCAM banks
+# Every input is taken as driven by a BUFx2 and every output as driving 5 fF, a buffer input
+# and about 25 um of wire at the flow's 0.17 fF/um. The links unit, the write stage and the
+# string buffer have no port buffers, so their inputs load their own gates and their outputs
+# are driven by their last gate. The search key drives the key pins of all eight TCAM banks
 # (2 fF each in the macro's timing abstract) and a run of about 200 um along them, 50 fF.
 # The search valid runs along the same banks to their enable gates and gets the same load.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

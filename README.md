@@ -509,8 +509,8 @@ and an output must not change before 44 ps. With the 20 ps of hold
 uncertainty, each run keeps its outputs stable until 64 ps after its
 reference clock and meets hold with inputs that change from 24 ps on, so two
 units meet hold between them if their earliest flops are clocked within 40 ps
-of each other. Every input is driven by a BUFx2, every output drives
-5 fF, and the search key and the search valid 50 fF (the pins of the eight
+of each other. Every input is taken as driven by a BUFx2, every output as
+driving 5 fF, and the search key and the search valid 50 fF (the pins of the eight
 TCAM banks and about 200 um of wire). The clock keeps 100 ps of setup
 uncertainty, for jitter and for the skew between units laid out apart. The
 reset crossing has no allowance: before placement the synchronized reset
